@@ -1,0 +1,37 @@
+// =============================================================================
+// dsc_fill_if.sv : trace install, fill unit to trace cache
+// =============================================================================
+
+interface dsc_fill_if;
+  import dsc_pkg::*;
+
+  logic                    valid;
+  logic                    ready;
+  logic [TcSetWidth-1:0]   set;
+  ttag_t                   tag;
+  tline_t                  line;
+
+  modport tfill(
+      output valid,
+      output set,
+      output tag,
+      output line,
+      input  ready
+  );
+
+  modport tc(
+      input  valid,
+      input  set,
+      input  tag,
+      input  line,
+      output ready
+  );
+
+  modport mon(
+      input valid,
+      input ready,
+      input set,
+      input tag,
+      input line
+  );
+endinterface

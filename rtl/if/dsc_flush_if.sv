@@ -1,0 +1,34 @@
+// =============================================================================
+// dsc_flush_if.sv : per-thread flush and trace invalidate
+// =============================================================================
+
+interface dsc_flush_if;
+  import dsc_pkg::*;
+
+  // Squash every uop of the thread at or younger than age, or all of them
+  logic [NumThreads-1:0]       valid;
+  logic [NumThreads-1:0]       all;
+  age_t [NumThreads-1:0]       age;
+
+  // fence.i or sfence.vma committed
+  logic                        invalidate;
+
+  // Architectural maps, loaded into the speculative map on a full flush
+  map_t [NumThreads-1:0]       arch_map;
+
+  modport rob(
+      output valid,
+      output all,
+      output age,
+      output invalidate,
+      output arch_map
+  );
+
+  modport unit(
+      input valid,
+      input all,
+      input age,
+      input invalidate,
+      input arch_map
+  );
+endinterface
