@@ -1,0 +1,37 @@
+# =============================================================================
+# synth.tcl : full-size synthesis and timing on ASAP7
+# =============================================================================
+
+# Inputs come from the environment, set by tools.mk
+set top       $::env(SYNTH_TOP)
+set out_dir   $::env(SYNTH_OUT)
+set sdc       $::env(SYNTH_SDC)
+
+# Liberty: standard cells first, since the first file sets the time unit
+foreach lib $::env(SYNTH_LIBS) {
+  read_liberty $lib
+}
+set_dont_use $::env(SYNTH_DONT_USE)
+
+set options [list -top $top -ignore_assertions]
+foreach define $::env(SYNTH_DEFINES) {
+  lappend options -define $define
+}
+set_design_rules -same_polarity -no_loops
+read_rtl {*}$options {*}$::env(SYNTH_FILES)
+link_design $top
+
+read_sdc -read_dir [file dirname $sdc] $sdc
+set_thread_count $::env(SYNTH_THREADS)
+
+synthesize -effort medium
+write_netlist $out_dir/$top.v
+
+# Reports
+report_design_area
+report_cell_usage
+report_memories
+report_results
+report_wns
+report_tns
+report_checks -path_count 20 -digits 1
