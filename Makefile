@@ -1,0 +1,196 @@
+# =============================================================================
+# Makefile : lint, elaboration, tests and implementation
+# =============================================================================
+
+VARIANT ?= smt2
+VARIANTS := smt2 lite
+OTHER_VARIANT := $(filter-out $(VARIANT),$(VARIANTS))
+
+ifneq ($(words $(filter $(VARIANT),$(VARIANTS))),1)
+  $(error VARIANT must be one of: $(VARIANTS))
+endif
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := all
+
+BUILD := build
+NPROC := $(shell nproc)
+
+VERILATOR ?= verilator
+SLANG ?= slang
+TEST_TIMEOUT ?= 1800
+MUTANT_TIMEOUT ?= 900
+
+# =============================================================================
+# File lists
+# =============================================================================
+
+# Paths in a file list count from its own folder (read with -F)
+RTL_DIR := rtl
+FLIST := $(RTL_DIR)/dsc_$(VARIANT).f
+OTHER_FLIST := $(RTL_DIR)/dsc_$(OTHER_VARIANT).f
+CHK_FLIST := $(RTL_DIR)/dsc_chk.f
+WAIVERS := $(RTL_DIR)/dsc_waivers.vlt
+
+flist_sources = $(addprefix $(RTL_DIR)/,$(shell awk '{ sub(/\/\/.*/, ""); \
+  for (i = 1; i <= NF; i++) if ($$i ~ /\.s?v$$/) print $$i }' $(1)))
+module_names = $(basename $(notdir $(filter-out $(RTL_DIR)/pkg/% $(RTL_DIR)/if/%,$(1))))
+
+RTL_FILES := $(call flist_sources,$(FLIST))
+PKG_FILES := $(filter $(RTL_DIR)/pkg/%,$(RTL_FILES))
+IF_FILES := $(filter $(RTL_DIR)/if/%,$(RTL_FILES))
+MODULES := $(call module_names,$(RTL_FILES))
+OTHER_ONLY := $(filter-out $(MODULES),$(call module_names,$(call flist_sources,$(OTHER_FLIST))))
+
+# Checkers of the modules that this build holds
+CHK_ALL := $(call flist_sources,$(CHK_FLIST))
+CHK_FILES := $(foreach file,$(CHK_ALL),\
+  $(if $(filter $(patsubst %_chk,%,$(basename $(notdir $(file)))),$(MODULES)),$(file)))
+
+# Until dsc_top lands, each listed module is checked as its own top
+ifneq ($(filter dsc_top,$(MODULES)),)
+  UNITS_ALONE :=
+  LINT_TOPS := dsc_top
+else
+  UNITS_ALONE := 1
+  LINT_TOPS := $(MODULES)
+endif
+ELAB_TOPS := $(filter-out dsc_clock_gate,$(LINT_TOPS))
+
+.PHONY: all lint elab test model mutants synth pnr clean FORCE
+FORCE:
+
+all: lint elab test
+
+# $(call logged,LABEL,LOG,COMMAND): run quietly, show the log on failure
+define logged
+@mkdir -p $(dir $(2)); \
+if { $(3); } > $(2) 2>&1; then echo "PASS  $(1)"; \
+else cat $(2); echo "FAIL  $(1)  ($(2))"; exit 1; fi
+endef
+
+# =============================================================================
+# Lint
+# =============================================================================
+
+LINT_DIR := $(BUILD)/lint/$(VARIANT)
+
+# Waivers listed under "Units linted alone" apply only before dsc_top lands
+LINT_WAIVERS := $(LINT_DIR)/waivers.vlt
+SLANG_WAIVERS := $(shell sed -n 's|^// *slang-waiver: *||p' $(WAIVERS))
+
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS)
+SLANG_LINT := $(SLANG) --quiet -Werror $(SLANG_WAIVERS) \
+  $(if $(UNITS_ALONE),--allow-toplevel-iface-ports)
+
+LINT_CHECKS := $(LINT_DIR)/package.verilator $(LINT_DIR)/interfaces.slang \
+  $(foreach top,$(LINT_TOPS),$(LINT_DIR)/$(top).verilator $(LINT_DIR)/$(top).slang)
+
+lint: $(LINT_CHECKS)
+
+$(LINT_WAIVERS): FORCE
+	@mkdir -p $(@D)
+	@$(if $(UNITS_ALONE),cp $(WAIVERS) $@,sed '/^\/\/ *Units linted alone/,$$d' $(WAIVERS) > $@)
+
+$(LINT_DIR)/package.verilator: $(LINT_WAIVERS) FORCE
+	$(call logged,lint $(VARIANT) package (verilator),$@.log,\
+	  $(VERILATOR_LINT) $(PKG_FILES))
+
+$(LINT_DIR)/interfaces.slang: FORCE
+	$(call logged,lint $(VARIANT) interfaces (slang),$@.log,\
+	  $(SLANG) --quiet -Werror $(SLANG_WAIVERS) --lint-only $(PKG_FILES) $(IF_FILES))
+
+$(LINT_DIR)/%.verilator: $(LINT_WAIVERS) FORCE
+	$(call logged,lint $(VARIANT) $* (verilator),$@.log,\
+	  $(VERILATOR_LINT) --top-module $* -F $(FLIST) $(CHK_FILES))
+
+$(LINT_DIR)/%.slang: FORCE
+	$(call logged,lint $(VARIANT) $* (slang),$@.log,\
+	  $(SLANG_LINT) --top $* -F $(FLIST) $(CHK_FILES))
+
+# =============================================================================
+# Elaboration, synthesis and layout
+# =============================================================================
+
+# Tool commands and their rules stand in tools/tools.mk
+ELAB_DIR := $(BUILD)/elab/$(VARIANT)
+ELAB_CHECKS := $(foreach top,$(ELAB_TOPS),$(ELAB_DIR)/$(top).elab)
+
+elab: $(ELAB_CHECKS)
+
+include tools/tools.mk
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+# Each dv/unit/<unit>/unit.mk defines test-<unit>, and build-<unit> for the
+# build alone. dv/harness/harness.mk appends its suites to TOP_TESTS for the
+# builds that it supports. Fragments may append further names to EXTRA_TESTS.
+# Every path in a fragment counts from the repository, so that mutant copies
+# build on their own.
+TEST_DIR := $(BUILD)/test/$(VARIANT)
+KNOWN_ISSUES := dv/known_issues.txt
+
+UNIT_FRAGMENTS := $(sort $(wildcard dv/unit/*/unit.mk))
+UNIT_FOLDERS := $(patsubst dv/unit/%/unit.mk,%,$(UNIT_FRAGMENTS))
+unit_module = $(if $(filter dsc_%,$(1)),$(1),dsc_$(1))
+
+TOP_TESTS :=
+EXTRA_TESTS :=
+
+include $(UNIT_FRAGMENTS)
+
+ifneq ($(wildcard dv/harness/harness.mk),)
+  include dv/harness/harness.mk
+else ifneq ($(wildcard dv/harness),)
+  TOP_TESTS := test-harness
+test-harness:
+	@echo "dv/harness holds no harness.mk, so its suites cannot run"; exit 1
+endif
+
+UNIT_TESTS := $(foreach unit,$(UNIT_FOLDERS),\
+  $(if $(filter $(call unit_module,$(unit)),$(OTHER_ONLY)),,test-$(unit)))
+TESTS := $(strip $(UNIT_TESTS) $(TOP_TESTS) $(EXTRA_TESTS))
+TEST_RESULTS := $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(TESTS)))
+
+test: FORCE
+	@rm -rf $(TEST_DIR)
+	@mkdir -p $(TEST_DIR)
+	@echo "Tests of $(VARIANT): $(words $(TESTS))"
+	@$(if $(strip $(TESTS)),$(MAKE) --no-print-directory $(TEST_RESULTS),true)
+	@scripts/test_summary.sh $(TEST_DIR) $(KNOWN_ISSUES) $(TESTS)
+
+# A test that times out or fails to build fails
+$(TEST_DIR)/%.result: FORCE
+	@mkdir -p $(@D)
+	@start=$$(date +%s); \
+	timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory $* > $(TEST_DIR)/$*.log 2>&1; \
+	status=$$?; seconds=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ]; then result=PASS; note=""; \
+	elif [ $$status -eq 124 ]; then result=FAIL; note="time-out after $(TEST_TIMEOUT) s"; \
+	else result=FAIL; note="exit $$status"; fi; \
+	echo "$$result" > $@; \
+	printf '%-5s %-40s %5d s  %s\n' "$$result" "$*" "$$seconds" "$$note"
+
+# =============================================================================
+# Models and mutants
+# =============================================================================
+
+ifneq ($(wildcard dv/model/model.mk),)
+  include dv/model/model.mk
+else
+model:
+	@echo "dv/model/model.mk is missing, so no model can run"; exit 1
+endif
+
+mutants: FORCE
+	@dv/mutants/run.sh dv/mutants/table.tsv $(BUILD)/mutants $(VARIANT) $(MUTANT_TIMEOUT)
+
+# =============================================================================
+# Housekeeping
+# =============================================================================
+
+clean:
+	rm -rf $(BUILD) obj_smt2 obj_lite

@@ -1,0 +1,104 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : apply each mutant to a copy and run its test
+# =============================================================================
+
+set -uo pipefail
+
+table=$1
+work=$2
+variant=$3
+timeout_s=$4
+root=$(pwd)
+jobs=${MUTANT_JOBS:-$(($(nproc) / 2 > 0 ? $(nproc) / 2 : 1))}
+waivers=dv/mutants/waived.tsv
+
+mkdir -p "$work"
+rm -f "$work"/*.result
+
+# run_one ROW: copy, apply, build, test; writes one result line
+run_one() {
+  IFS=$'\t' read -r id unit file line old new test <<< "$1"
+  local copy=$work/$id
+  local log=$work/$id.log
+  local verdict
+
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar -C "$root" --exclude=./build --exclude=./.git --exclude='./obj_*' -cf - . | tar -C "$copy" -xf -
+
+  # The line must still hold the old text
+  local current indent
+  current=$(sed -n "${line}p" "$copy/$file" 2> /dev/null)
+  indent=${current%%[! ]*}
+  if [[ ${current#"$indent"} != "$old" ]]; then
+    verdict="GONE"
+  else
+    awk -v n="$line" -v text="$indent$new" 'NR == n { print text; next } { print }' \
+      "$copy/$file" > "$copy/$file.mutant" && mv "$copy/$file.mutant" "$copy/$file"
+
+    # A build error or a time-out kills nothing
+    local build=build-${test#test-}
+    if ! make -C "$copy" --no-print-directory VARIANT="$variant" "$build" > "$log" 2>&1; then
+      verdict="NO-BUILD"
+    else
+      timeout "$timeout_s" make -C "$copy" --no-print-directory VARIANT="$variant" "$test" >> "$log" 2>&1
+      case $? in
+        0) verdict="SURVIVED" ;;
+        124) verdict="TIME-OUT" ;;
+        *) verdict="KILLED" ;;
+      esac
+    fi
+  fi
+
+  printf '%s\t%s\t%s\t%s:%s\n' "$id" "$verdict" "$test" "$file" "$line" > "$work/$id.result"
+  printf '%-4s %-9s %-24s %s:%s\n' "$id" "$verdict" "$test" "$file" "$line"
+  [[ $verdict == KILLED ]] && rm -rf "$copy"
+  return 0
+}
+export -f run_one
+export root work variant timeout_s
+
+rows=$(awk -F'\t' '$1 ~ /^[0-9]+$/' "$table")
+if [[ -n $rows ]]; then
+  printf '%s\n' "$rows" | tr '\n' '\0' | xargs -0 -P "$jobs" -I{} bash -c 'run_one "$1"' _ {}
+fi
+
+# =============================================================================
+# Summary
+# =============================================================================
+
+declare -A waived=()
+if [[ -f $waivers ]]; then
+  while IFS=$'\t' read -r id reason; do
+    [[ $id =~ ^[0-9]+$ ]] && waived[$id]=$reason
+  done < "$waivers"
+fi
+if ((${#waived[@]} > 2)); then
+  echo "more than two waived mutants in $waivers"
+  exit 1
+fi
+
+killed=0
+survived=0
+waived_count=0
+other=0
+for result in "$work"/*.result; do
+  [[ -e $result ]] || continue
+  IFS=$'\t' read -r id verdict test place < "$result"
+  case $verdict in
+    KILLED) killed=$((killed + 1)) ;;
+    SURVIVED)
+      if [[ -n ${waived[$id]+set} ]]; then
+        echo "waived: $id ${waived[$id]}"
+        waived_count=$((waived_count + 1))
+      else
+        survived=$((survived + 1))
+      fi
+      ;;
+    *) other=$((other + 1)) ;;
+  esac
+done
+
+echo "mutants: $killed killed, $survived survived, $waived_count waived, $other without a verdict"
+((survived == 0 && other == 0))

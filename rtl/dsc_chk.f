@@ -1,0 +1,4 @@
+// =============================================================================
+// dsc_chk.f : bound checker modules
+// =============================================================================
+

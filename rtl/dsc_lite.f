@@ -1,0 +1,34 @@
+// =============================================================================
+// dsc_lite.f : efficiency-core build without trace cache and fill
+// =============================================================================
+
++define+DSC_LITE
+
+// Package and interfaces
+pkg/dsc_pkg.sv
+if/dsc_alloc_if.sv
+if/dsc_avail_if.sv
+if/dsc_bundle_if.sv
+if/dsc_capture_if.sv
+if/dsc_ckpt_if.sv
+if/dsc_commit_if.sv
+if/dsc_ctrl_if.sv
+if/dsc_event_if.sv
+if/dsc_fill_if.sv
+if/dsc_flush_if.sv
+if/dsc_head_if.sv
+if/dsc_line_if.sv
+if/dsc_poison_if.sv
+if/dsc_release_if.sv
+if/dsc_rename_if.sv
+if/dsc_resolve_if.sv
+if/dsc_rob_if.sv
+if/dsc_sched_if.sv
+if/dsc_wake_if.sv
+if/dsc_walk_if.sv
+
+// Library wrappers
+lib/dsc_ram.sv
+lib/dsc_clock_gate.sv
+
+// Units

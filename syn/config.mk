@@ -1,0 +1,41 @@
+# =============================================================================
+# config.mk : layout settings on ASAP7
+# =============================================================================
+
+DSC_VARIANT ?= smt2
+DSC_TOP ?= dsc_top
+DSC_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
+
+# =============================================================================
+# Design
+# =============================================================================
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = $(DSC_TOP)
+export DESIGN_NICKNAME  = $(DSC_TOP)_$(DSC_VARIANT)
+
+export VERILOG_FILES    = $(addprefix $(DSC_ROOT)/rtl/,$(shell awk '{ sub(/\/\/.*/, ""); \
+  for (i = 1; i <= NF; i++) if ($$i ~ /\.s?v$$/) print $$i }' $(DSC_ROOT)/rtl/dsc_$(DSC_VARIANT).f))
+export VERILOG_DEFINES  = -DDSC_ASAP7 $(if $(filter lite,$(DSC_VARIANT)),-DDSC_LITE)
+export SDC_FILE         = $(DSC_ROOT)/syn/dsc_top.sdc
+
+# =============================================================================
+# Macros and corners
+# =============================================================================
+
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export GDS_ALLOW_EMPTY  = fake.*
+
+export CORNER           = WC
+export CORNERS          = WC BC
+export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# =============================================================================
+# Floorplan and placement
+# =============================================================================
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY    ?= 0.60
+export MACRO_PLACE_HALO  = 2 2
