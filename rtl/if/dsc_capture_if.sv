@@ -26,4 +26,9 @@ interface dsc_capture_if;
       input lane_valid,
       input lane
   );
+
+  modport mon(
+      input valid,
+      input thread
+  );
 endinterface

@@ -7,11 +7,15 @@ interface dsc_fill_if;
 
   logic                    valid;
   logic                    ready;
+
+  // Captured uops held or a build in progress
+  logic                    busy;
   logic [TcSetWidth-1:0]   set;
   ttag_t                   tag;
   tline_t                  line;
 
   modport tfill(
+      output busy,
       output valid,
       output set,
       output tag,
@@ -28,6 +32,7 @@ interface dsc_fill_if;
   );
 
   modport mon(
+      input busy,
       input valid,
       input ready,
       input set,

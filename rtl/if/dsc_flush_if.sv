@@ -16,12 +16,18 @@ interface dsc_flush_if;
   // Architectural maps, loaded into the speculative map on a full flush
   map_t [NumThreads-1:0]       arch_map;
 
+  // Oldest uncommitted uop per thread, for serializing issue
+  logic [NumThreads-1:0]       oldest_valid;
+  age_t [NumThreads-1:0]       oldest_age;
+
   modport rob(
       output valid,
       output all,
       output age,
       output invalidate,
-      output arch_map
+      output arch_map,
+      output oldest_valid,
+      output oldest_age
   );
 
   modport unit(
@@ -29,6 +35,8 @@ interface dsc_flush_if;
       input all,
       input age,
       input invalidate,
-      input arch_map
+      input arch_map,
+      input oldest_valid,
+      input oldest_age
   );
 endinterface

@@ -10,8 +10,9 @@ interface dsc_line_if;
   thread_t                     thread;
   tline_t                      line;
   fetch_id_t                   fetch_id;
+  ctx_t                        ctx;
 
-  // Queue room, in whole lines, beyond what F1 and F2 hold
+  // Free queue entries per thread, in whole lines
   logic [NumThreads-1:0][1:0]  lines_free;
 
   // A decode block ended in the queue (clears the outstanding miss)
@@ -22,6 +23,7 @@ interface dsc_line_if;
       output thread,
       output line,
       output fetch_id,
+      output ctx,
       input  lines_free,
       input  block_done
   );
@@ -31,6 +33,7 @@ interface dsc_line_if;
       input  thread,
       input  line,
       input  fetch_id,
+      input  ctx,
       output lines_free,
       output block_done
   );
@@ -40,6 +43,7 @@ interface dsc_line_if;
       input thread,
       input line,
       input fetch_id,
+      input ctx,
       input lines_free,
       input block_done
   );

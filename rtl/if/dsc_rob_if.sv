@@ -18,6 +18,14 @@ interface dsc_rob_if;
   // Rows returned to the shared pool this cycle
   logic [RobRows-1:0]              row_release;
 
+  // Oldest uncommitted uop per thread, for serializing issue
+  logic [NumThreads-1:0]           head_valid;
+  age_t [NumThreads-1:0]           head_age;
+
+  // Occupancy per thread, rows held and uops not yet committed
+  logic [NumThreads-1:0][RobRowWidth-1:0] rows_held;
+  logic [NumThreads-1:0][7:0]      uops_held;
+
   modport disp(
       output valid,
       output thread,
@@ -25,7 +33,14 @@ interface dsc_rob_if;
       output entry,
       output new_row_valid,
       output new_row,
-      input  row_release
+      input  row_release,
+      input  rows_held,
+      input  uops_held
+  );
+
+  modport sched(
+      input head_valid,
+      input head_age
   );
 
   modport rob(
@@ -35,6 +50,10 @@ interface dsc_rob_if;
       input  entry,
       input  new_row_valid,
       input  new_row,
-      output row_release
+      output row_release,
+      output rows_held,
+      output uops_held,
+      output head_valid,
+      output head_age
   );
 endinterface

@@ -389,6 +389,20 @@ package dsc_pkg;
     logic                  block_end;
   } bundle_lane_t;
 
+  // Resources a bundle takes, counted by thread select
+  typedef struct packed {
+    logic [2:0] uops;
+    logic [2:0] int_dsts;
+    logic [2:0] fp_dsts;
+    logic [2:0] muldiv;
+    logic [2:0] control;
+    logic [2:0] alu;
+    logic [2:0] memory;
+    logic [2:0] fpu;
+    logic [2:0] loads;
+    logic [2:0] stores;
+  } bundle_need_t;
+
   // Speculative or architectural map of one thread
   typedef ptag_t [NumArchRegs-1:0] map_t;
 
@@ -404,6 +418,7 @@ package dsc_pkg;
     rob_id_t   rob_id;
     age_t      age;
     pc_t       pc;
+    logic      rvc;
     fu_e       fu;
     op_t       op;
     areg_ref_t dst;
@@ -430,10 +445,30 @@ package dsc_pkg;
   typedef struct packed {
     uop_t      uop;
     rob_id_t   rob_id;
+    age_t      age;
     fetch_id_t fetch_id;
     logic      block_start;
     logic      block_end;
   } capture_t;
+
+  // ===========================================================================
+  // Scheduler latency classes
+  // ===========================================================================
+
+  // Port resources a selected uop reserves: its broadcast and its completion
+  typedef enum logic [2:0] {
+    LatClassAlu  = 3'd0,
+    LatClassMul  = 3'd1,
+    LatClassLoad = 3'd2,
+    LatClassFpu  = 3'd3,
+    LatClassLate = 3'd4
+  } lat_class_e;
+
+  localparam int NumLatClasses   = 5;
+
+  // A load hit completes on its LD lane when its poison bit clears
+  localparam int CompLatLoad     = LoadOutcomeLat + 1;
+  localparam int CompLatFpu      = LatFpu;
 
   // ===========================================================================
   // APB registers
@@ -520,6 +555,40 @@ package dsc_pkg;
 
   function automatic logic is_memory(fu_e fu);
     return fu inside {FuLoad, FuStore, FuAmo};
+  endfunction
+
+  function automatic lat_class_e lat_class(fu_e fu);
+    case (fu)
+      FuMul:                return LatClassMul;
+      FuLoad:               return LatClassLoad;
+      FuFpu:                return LatClassFpu;
+      FuDiv, FuFdiv, FuAmo: return LatClassLate;
+      default:              return LatClassAlu;
+    endcase
+  endfunction
+
+  // Broadcast offset from select, for classes that use the port's bus
+  function automatic int bcast_offset(lat_class_e lat);
+    case (lat)
+      LatClassMul:  return LatMul - 1;
+      LatClassLoad: return LatLoad - 1;
+      LatClassFpu:  return LatFpu - 1;
+      default:      return LatAlu - 1;
+    endcase
+  endfunction
+
+  // Completion offset on the port's own completion lane
+  function automatic int comp_offset(lat_class_e lat);
+    case (lat)
+      LatClassLoad: return CompLatLoad;
+      LatClassFpu:  return CompLatFpu;
+      default:      return CompleteMinLat;
+    endcase
+  endfunction
+
+  // Integer, control or FP tag as an index of the ready table
+  function automatic logic [8:0] tag_index(ptag_t tag);
+    return tag.fp ? 9'(NumIntPregs) + 9'(tag.idx) : 9'(tag.idx);
   endfunction
 
 endpackage

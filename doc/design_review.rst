@@ -1,0 +1,104 @@
+..
+   ===========================================================================
+   design_review.rst : faults found in the architecture and their fixes
+   ===========================================================================
+
+##########################
+Dschubba-SMT Design Review
+##########################
+
+The architecture was checked before design by working concrete cases through
+it: requests that meet on the same state, full queues, and errors and resets in
+mid-operation. Each fault that could be shown with a failing case is listed in
+the following table with its severity, the fix that the design now carries or
+the reason for none, and the test or run that covers it. Rows 1 to 12 come from
+the check of the first architecture and rows 13 to 17 from the check of its
+amended form. Cycle numbers are counted from the select of the load or uop
+concerned (t), or from the resolution (cycle 0).
+
+====  ============================================  ========  ============================================  ============================================
+No.   Failing case                                  Severity  Fix or reason for none                        Covered by
+====  ============================================  ========  ============================================  ============================================
+1     A consumer dispatched after its load's        High      The ready table keeps the poison of the       Not yet covered. Planned: top-level test
+      speculative broadcast reads a plain ready               setting broadcast beside each ready bit, and  with load misses whose consumers dispatch
+      bit, carries no poison and escapes the                  dispatch copies it, also when dispatch meets  inside the shadow, and scheduler unit test
+      load's cancel. The missed load's own tag                the broadcast. A cancel marks busy every tag  of dispatch meeting a speculative broadcast
+      also stays ready.                                       whose ready poison holds the bit, the load's  and a cancel.
+                                                              own destination included.
+2     A multiply selected at t+5 in a load's        High      A cancel also kills every broadcast already   Not yet covered. Planned: scheduler unit
+      shadow has its broadcast reserved for t+7,              reserved by a cancelled uop.                  test of a cancel with a reserved
+      after the cancel in t+6, and wakes its                                                                long-latency broadcast pending.
+      consumers although it was dropped.
+3     A branch in a load's shadow resolves on       High      A resolution carries the branch's poison and  Not yet covered. Planned: top-level directed
+      stale data. The engine repairs to a wrong               is dropped when it meets a cancel, and it     test of a load miss feeding a branch that
+      path, or frees a checkpoint that a later                comes no earlier than four cycles after       mispredicts out of its trace, with the Spike
+      true mispredict needs.                                  select.                                       comparison.
+4     A load selected in another load's shadow is   High      The bit of a load that is cancelled or        Not yet covered. Planned: pointer-chasing
+      dropped by the cancel and never gets an                 squashed is freed in that cycle, and the LSQ  random test with misses over many thousands
+      outcome, so its poison bit is never freed.              gives such a load no outcome and no           of cycles, assertion that every bit returns
+      Pointer chasing leaks bits until no load can            completion.                                   within seven cycles, and the replay protocol
+      issue.                                                                                                model.
+5     A checkpoint is freed twice, by a correct     High      A checkpoint covers its conditional branches  Not yet covered. Planned: checkpoint unit
+      resolution of the trace's indirect jump and             and a trace-ending indirect jump, a repair    test of out-of-order exit resolution,
+      again when its last uop commits. After a                at exit k drops the later exits, and the      assertion that all 16 checkpoints are free
+      repair at an interior exit another                      checkpoint is freed exactly once. Commit      when a thread drains, and a formal proof of
+      checkpoint is never freed.                              never frees one.                              no double free.
+6     rst_n alone in mid-traffic resets the         High      While rst_n is low the flush outputs end all  Not yet covered. Planned: rst_n alone in
+      engine's credits to full while the LSQ still            work of both threads. The neighborhood sends  mid-traffic with misses and credits
+      returns old credits, and outstanding misses             nothing for earlier work and restarts its     outstanding and an access in the first cycle
+      complete later with ROB ids and tags that               credits.                                      after, and the same for presetn alone.
+      now name new uops.
+7     With no ready on the trace-request port, a    High      A ready per thread, high only while the       Not yet covered. Planned: top-level test
+      thread held at its ROB cap fills its queue,             queue can take a full line beyond the lines   with a thread held at its cap and trace hits
+      and a hit then brings 16 uops that have no              in F1 and F2.                                 pending.
+      room after a hit response.
+8     Block B misses and is decoded some cycles     High      A thread's trace request is not taken while   Not yet covered. Planned: top-level test
+      later. Block C hits meanwhile and is queued             one of its decode blocks is outstanding.      alternating hits and misses with a slow
+      ahead of B, so C is renamed before B.                   Decode lanes mark block start and end.        decoder.
+9     Bundles confined to one line rename lines of  High      Bundles span at most one line boundary, with  Not yet covered. Planned: rename-rate
+      9 or 13 uops at 4.5 or 4.33 uops a cycle,               two trace records per thread by line parity,  measurement on trace-resident loops of
+      under the 5.0 target.                                   the second line's live-ins compared with the  several trace lengths, both threads.
+                                                              first line's live-outs, and up to two
+                                                              checkpoints per thread a cycle.
+10    On I0 a multiply selected in cycle 10 and an  High      Each port reserves its result cycles at       Not yet covered. Planned: scheduler unit
+      ALU uop selected in cycle 12 both produce a             select and masks candidates that would        test mixing latencies on one port, with an
+      result in cycle 12 on one bus and one lane.             collide. Divides and FP divides use the       assertion of at most one broadcast per bus
+      The lost tag leaves a dependent waiting                 late-wakeup port and the late lanes.          per cycle.
+      forever.
+11    The repairing thread's correct-path request   High      The repairing thread has priority on the      Not yet covered. Planned: repair latency per
+      loses the lookup port to the other thread,              lookup port in cycle 0 and in R1 in cycle 2.  event with the other thread running, and a
+      so its bundle reaches R1 in cycle 3. When               No fix for two simultaneous repairs, because  directed test of simultaneous resolutions
+      both threads resolve in one cycle, one of               R1 takes one thread a cycle. The second       with one thread mid-walk.
+      them is always served in cycle 3.                       thread's bundle enters R1 in cycle 3, a
+                                                              limit of the specification, and the harness
+                                                              reports these events apart.
+12    With ROB rows of 8 freed only at their last   Medium    56 rows of 4, so at most 12 entries are       Not yet covered. Planned: ROB unit test
+      commit, two threads with head rows of 7                 stranded. The caps count whole rows.          reaching full occupancy with partial rows.
+      committed uops behind a miss and tail rows
+      of 1 strand 28 of 224 entries.
+13    A trace built in one address space hits a     High      Requests, decode groups, captured uops and    Not yet covered. Planned: top-level test
+      lookup from another address space at the                trace tags carry the address-space context,   with the two threads in different address
+      same virtual PC, and the engine renames the             and a hit needs the whole context to match.   spaces at the same PCs, and an sfence.vma
+      other program's code.                                   sfence.vma invalidates the trace cache as     under trace hits.
+                                                              fence.i does.
+14    A thread without free registers holds its     High      A bundle is selected only when free tags,     Not yet covered. Planned: top-level test
+      bundle in the shared rename pipeline, and               ROB rows, bank entries and LSQ credits cover  with one thread out of registers behind a
+      the other thread cannot rename behind it.               all of it, counting the bundles in R1 to D,   long miss chain while the other thread's
+                                                              and each bank keeps 6 entries per thread.     rename rate is measured, and a thread-select
+                                                              Dispatch never stalls.                        unit test of the reservation.
+15    The LSQ's late wakeup for a missed load       High      A late wakeup comes no earlier than seven     Not yet covered. Planned: scheduler unit
+      arrives in the cycle of that load's cancel.             cycles after its uop's select, and this is    test with late wakeups exactly seven cycles
+      The cancel marks the tag busy again, the                asserted at the port.                         after select, and the port assertion.
+      wakeup is lost and the dependents wait
+      forever.
+16    A branch in a load's shadow resolves          High      A resolution comes no earlier than four       Not yet covered. Planned: top-level test of
+      mispredicted in the cycle of the cancel. The            cycles after select, so the cancel always     a load miss feeding a mispredicting branch
+      engine drops the resolution, but the front              comes first and the cluster never presents    with resolutions at the minimum latency, and
+      end has already redirected, so the two                  one for a cancelled uop. The drop stays as a  the port assertion.
+      follow different paths.                                 defence and the minimum is asserted.
+17    A block cut by a mispredict on its first,     Medium    A block cut by a mispredicted branch is       Not yet covered. Planned: fill unit test of
+      cold run is installed as a short trace.                 dropped. Only blocks whose uops all retired   a block cut by a mispredict, and the
+      Trace-path uops are never captured, so the              are installed.                                trace-length check of the rename-rate
+      full trace never replaces it and the rename                                                           measurement.
+      rate stays low.
+====  ============================================  ========  ============================================  ============================================

@@ -1,0 +1,906 @@
+..
+   ===========================================================================
+   specification.rst : engine behaviour, unit by unit
+   ===========================================================================
+
+#################################
+Dschubba-SMT Engine Specification
+#################################
+
+========
+1 Design
+========
+
+Dschubba-SMT renames, schedules and replays uops for a two-thread RV64GC server
+core. It sits between the core's decoder and its execution clusters and runs on
+one clock near 400 MHz (2.5 ns) on ASAP7. The two threads share one rename
+pipeline, one scheduler and one reorder buffer (ROB), while maps, free lists and
+checkpoints are kept per thread.
+
+Uops reach rename by two paths. The trace path reads pre-renamed bundles from a
+trace cache of 4,096 uops, so that a hot loop is renamed while the decoder is
+switched off, with map reads only for live-ins and map writes only for
+live-outs. The decode path takes up to four decoded uops a cycle from the
+decoder when no trace is resident. Both paths feed one 6-wide rename pipeline of
+three stages, one dispatch stage, a 96-entry scheduler with nine issue ports and
+a 224-entry ROB. A misprediction at a trace exit is repaired from a checkpoint
+in one cycle, and a load that misses cancels only the uops that depend on it.
+
+Two builds come from one set of sources. smt2 is the full engine. lite omits the
+trace cache (dsc_tc), the fill unit (dsc_tfill) and their ports, and renames
+from the decode path alone. The build is chosen by the file list and the define
+``DSC_LITE``.
+
+The main parameters are given in the following table. Every figure is a
+parameter of ``dsc_pkg``.
+
+=========================================  =======================================
+Parameter                                  Value
+=========================================  =======================================
+Threads                                    2
+Renamed architectural registers            63 per thread (x1 to x31, f0 to f31)
+Physical registers                         256 integer, 192 FP
+Physical register share                    128 integer and 96 FP per thread
+Physical tag                               class bit plus 8-bit index
+PC width                                   39 bits (Sv39 virtual address)
+Trace cache                                256 lines of 16 uops, 64 sets of 4 ways
+Uop queue                                  2 lines (32 uops) per thread
+Rename width                               6 uops of one thread a cycle
+Decode path width                          4 uops of one thread a cycle
+Checkpoints                                16 per thread
+ROB                                        224 entries as 56 rows of 4, shared
+Scheduler                                  4 banks of 24 entries, 9 issue ports
+Commit width                               6 uops of one thread a cycle
+Walk width                                 6 uops a cycle
+Poison vector                              16 bits
+Uop age                                    9 bits per thread, wrapping
+LSQ credits                                24 load and 16 store per thread
+=========================================  =======================================
+
+The units are listed in the following table.
+
+==========  ====================================================================
+Unit        Function
+==========  ====================================================================
+dsc_tc      Trace cache, tags in flops and lines in SRAM macros
+dsc_tfill   Capture of dispatched decode-path uops, trace build and install
+dsc_tsel    Uop queues, thread select, bundle formation
+dsc_rat     Speculative maps, source resolution
+dsc_free    Free lists
+dsc_ckpt    Checkpoints, one-cycle repair, walk
+dsc_disp    Allocation of ROB rows, scheduler entries and LSQ credits
+dsc_sched   Wakeup and select in four banks
+dsc_replay  Poison bits, clear and cancel, replay throttle
+dsc_rob     Completion, commit, architectural maps, traps and flushes
+dsc_pm      Power enables, APB registers, event counters
+==========  ====================================================================
+
+==========
+2 Pipeline
+==========
+
+Each stage belongs to one unit, as the following table shows. A trace request
+taken in F1 in cycle c delivers its line in F2 in cycle c+1. The line goes into
+the thread's uop queue, or straight into R1 in cycle c+2 when the queue is empty
+and the thread wins select, so the first bundle of a hit is in R1 two cycles
+after its request is taken.
+
+=====  =====================  =====================================================
+Stage  Unit                   Work
+=====  =====================  =====================================================
+F1     dsc_tc                 Tag compare of the four ways of a set, hit-way enable
+F2     dsc_tc                 Read of the hit way's six macros, line to the queue
+Q      dsc_tsel               Uop queues, thread select, bundle formation
+R1     dsc_rat, dsc_free,     Map reads and writes, tag allocation, checkpoint
+       dsc_ckpt               capture
+R2     dsc_rat                Intra-bundle and trace-local source resolution
+R3     dsc_rat                Busy marking of new tags, bundle to dispatch
+D      dsc_disp               ROB, scheduler and LSQ-credit allocation
+S      dsc_sched, dsc_replay  Wakeup and select, issue, load shadow and cancel
+C      dsc_rob                Completion, in-order commit, release of old tags
+=====  =====================  =====================================================
+
+dsc_tfill works from the dispatch and commit streams. dsc_ckpt also performs
+repair and the walk. dsc_pm holds the registers, the counters and the power
+enables.
+
+=================
+3 Uops and Traces
+=================
+
+3.1 Uop Format
+==============
+
+The uop format is used by the decode port, the trace cache and the issue ports.
+The decoder produces one uop per instruction. The fields of ``uop_t`` (102
+bits) are given in the following table, most significant first. Their bit
+positions are given in the Dschubba-SMT Interface Specification, section 2.2.
+
+============  =====  ============================================================
+Field         Width  Meaning
+============  =====  ============================================================
+pc            39     PC of the instruction
+rvc           1      Compressed instruction (next PC is pc+2)
+fu            4      Function class (``fu_e``)
+op            8      Operation within the class
+src[2:0]      3 x 7  Sources (valid, FP flag, register number)
+dst           7      Destination (valid, FP flag, register number)
+imm           21     Immediate (upper flag, 20-bit value)
+pred_taken    1      Predicted direction of a conditional branch
+============  =====  ============================================================
+
+A register reference (``areg_ref_t``, 7 bits) holds a valid bit, an FP flag
+and a 5-bit register number. x0 is never renamed. A source x0 reads as zero and
+a destination x0 allocates nothing. The immediate value is sign-extended from
+20 bits and shifted left by 12 when the upper flag is set. The engine
+interprets ``op`` only for ``FuSys``, whose operations are fence (0), fence.i
+(1), sfence.vma (2), ecall (3), ebreak (4), mret (5), wfi (6) and sret (7).
+Other operation codes are agreed between the decoder and the execution cluster
+and pass through the engine unchanged.
+
+The function classes are given in the following table.
+
+========  =====  ================================================================
+Class     Code   Uops
+========  =====  ================================================================
+FuAlu     0      Integer ALU
+FuMul     1      Integer multiply
+FuDiv     2      Integer divide and remainder (late result)
+FuBr      3      Conditional branch
+FuJal     4      Direct jump
+FuJalr    5      Indirect jump
+FuLoad    6      Load, integer or FP
+FuStore   7      Store, integer or FP
+FuFpu     8      FP arithmetic, conversion, moves between classes
+FuFdiv    9      FP divide and square root (late result)
+FuCsr     10     CSR access (serializing)
+FuSys     11     System and fence operations (serializing)
+FuAmo     12     AMO, LR, SC (serializing)
+========  =====  ================================================================
+
+Every uop also carries the fetch id (8 bits) that the front end gave its fetch
+block. The execution cluster finds the predicted target of an indirect jump
+through it.
+
+3.2 Trace Boundary Rule
+=======================
+
+A trace is a run of at most 16 uops of one thread along one path with at most
+three conditional branches. The front end forms decode blocks by the same rule
+that the fill unit uses to build traces, so both agree on where traces start.
+A trace starts at every redirect target and after the previous trace's end. It
+ends at the first of the following:
+
+* after its 16th uop,
+* after its third conditional branch,
+* after an indirect jump,
+* after a branch that mispredicted,
+* where a fifth sequential segment would start (a taken branch or a direct
+  jump starts a segment),
+* before a serializing uop.
+
+Serializing uops (``FuCsr``, ``FuSys``, ``FuAmo``) are never placed in a trace.
+Because the thread is refetched from the next instruction after a serializing
+uop commits, each serializing uop forms a decode block of its own.
+
+3.3 Trace Slot
+==============
+
+Each of the 16 slots of a trace line holds one uop in exactly 80 bits. Its
+fields (``tslot_t``) are given in the following table.
+
+=============  =======  =========================================================
+Field          Bits     Meaning
+=============  =======  =========================================================
+segment        79:78    Sequential segment of the uop (0 to 3)
+offset         77:72    Offset from the segment base in halfwords
+rvc            71       Compressed instruction
+fu             70:67    Function class
+op             66:59    Operation
+src[2]         58:51    Third source (kind, value)
+src[1]         50:43    Second source
+src[0]         42:35    First source
+dst            34:28    Destination; x0 is stored as no destination
+last_writer    27:24    Bit k set when this slot is the last writer at exit k
+first_uses     23:22    Number of sources flagged first-use live-in (0 to 3)
+imm            21:1     Immediate
+pred_taken     0        Stored direction of a conditional branch
+=============  =======  =========================================================
+
+The PC of a slot is ``seg_base[segment] + 2 * offset``. Each source (``tsrc_t``,
+8 bits) is a 2-bit kind above a 6-bit value, coded as the following table
+shows.
+
+============  ====  =============================================================
+Kind          Code  Value
+============  ====  =============================================================
+SrcNone       0     No source; value is zero
+SrcLiveIn     1     Live-in, value is the register (FP flag, number)
+SrcLiveFirst  2     First use of a live-in in the trace, value is the register
+SrcLocal      3     Trace-local producer, value[3:0] is its slot index
+============  ====  =============================================================
+
+A source is a live-in when no earlier slot of the trace writes its register.
+The first slot that reads a given live-in flags it ``SrcLiveFirst``, and later
+slots reading it use ``SrcLiveIn``. A source x0 is stored as ``SrcLiveIn`` of
+x0, is never flagged first use and reads as zero. A source written by an earlier
+slot is ``SrcLocal`` and names the newest such slot.
+
+Exits 0 to 2 are the trace's conditional branches in order and exit 3 is the
+trace's end. Bit k of ``last_writer`` is set when the slot's destination is the
+last write of its architectural register at or before exit k. Bits of exits
+beyond the trace's branch count are zero. The slots whose bit 3 is set are the
+trace's live-outs.
+
+3.4 Trace Header and Tag
+========================
+
+A trace line is 1,536 bits (``tline_t``): the header in the top 256 bits and
+slot i in bits 80i+79 to 80i. It is stored in six 64x256 macros per way, the
+lowest 256 bits in the first macro and the header in the sixth. The header
+fields (``thead_t``) are given in the following table.
+
+==============  ========  =======================================================
+Field           Bits      Meaning
+==============  ========  =======================================================
+count           255:251   Number of uops (1 to 16)
+branches        250:249   Number of conditional branches (0 to 3)
+exit_slot[2]    248:245   Slot of conditional branch 2
+exit_slot[1]    244:241   Slot of conditional branch 1
+exit_slot[0]    240:237   Slot of conditional branch 0
+dirs            236:234   Stored directions, bit k for branch k
+ends_indirect   233       The trace ends in an indirect jump
+seg_base[3]     232:194   Base PC of segment 3
+seg_base[2]     193:155   Base PC of segment 2
+seg_base[1]     154:116   Base PC of segment 1
+seg_base[0]     115:77    Base PC of segment 0 (the start PC)
+next_pc         76:38     PC after the trace's last uop along its path
+spare           37:0      Written as zero
+==============  ========  =======================================================
+
+The tag of each way (``ttag_t``, 61 bits) is held in flops, so that the hit way
+is known before any macro is enabled. Its fields are given in the following
+table. A start PC selects set ``pc[6:1]`` and is tagged with ``pc[38:7]``.
+
+==========  =======  ============================================================
+Field       Bits     Meaning
+==========  =======  ============================================================
+valid       60       Way holds a trace
+thread      59       Thread that built the trace
+pc_tag      58:27    Start PC bits 38 to 7
+ctx         26:10    Address-space context (translation on, ASID)
+branches    9:8      Number of conditional branches
+dirs        7:5      Stored directions
+count       4:0      Number of uops
+==========  =======  ============================================================
+
+3.5 Address-Space Context
+=========================
+
+Every trace request and every decode group carries an address-space context of
+17 bits (``ctx_t``): a flag for translation on and a 16-bit ASID. The fill unit
+keeps the context with each captured uop and stores it in the trace tag. A
+lookup hits only when the whole context matches, so a trace is never used for
+code of another address space. The front end presents the ASID as zero while
+translation is off.
+
+===========
+4 Front End
+===========
+
+4.1 Trace Lookup
+================
+
+A trace request holds thread, start PC, context, the predicted directions of the
+next three conditional branches (bit 0 first) and a fetch id. In F1 dsc_tc
+compares the four tags of the set. A way hits when it is valid and its thread,
+PC tag and context match, and when its stored directions equal the prediction
+for the branches it holds. When several ways hit, the way with the largest count
+wins, and among equal counts the lowest-numbered way. Only the hit way's six
+macros are enabled for F2, and none on a miss.
+
+In F2 the line is written into the thread's uop queue and the front end
+receives the response: hit or miss, the branches consumed, whether the trace
+ends in an indirect jump, and the next PC. For a trace that ends in an indirect
+jump, the next PC is the target the jump took when the trace was built, and the
+front end uses its own prediction for the jump.
+
+The request port has a ready per thread. It is high only while the thread's
+queue can take a full line beyond the lines already in F1 and F2, and only while
+none of the thread's decode blocks is outstanding. A block is outstanding from
+its miss response until the decode lane that carries its block end is taken.
+This keeps a hit from overtaking a decode block of the same thread. The lookup
+port takes one request a cycle.
+
+On a miss the thread's decode enable is raised from the next cycle, and the
+front end delivers the block through the decode port. The enable falls after
+``RegDecodeHyst`` consecutive hits of that thread. A value of zero keeps the
+enable high.
+
+While the trace-path enable (``RegCtrl`` bit 0) is low, every request taken is
+answered as a miss, no tag or macro is enabled, capture stops and both decode
+enables stay high.
+
+4.2 Decode Path
+===============
+
+A decode group holds one to four uops of one thread in lanes 0 upwards, with one
+context. It holds at most one control transfer, and only as its last uop. The
+front end marks the first and the last uop of each decode block. A block obeys
+the trace boundary rule and can span several groups. In the smt2 build the front
+end presents a trace request at every block start and delivers the block on the
+decode port only after that request's miss response.
+
+4.3 Trace Build
+===============
+
+dsc_tfill captures each decode-path uop as its bundle is dispatched, with its
+context, in a capture buffer of 48 uops per thread. Retirement confirms captured
+uops in order, and a flush discards the squashed ones. When the buffer is full,
+capture pauses until the next block start and the block being built is dropped.
+
+Only a block whose uops have all retired is installed. A block cut by a
+mispredicted branch, a trap or a serializing flush is dropped. Encoding takes
+several cycles (source encoding, first-use flags, last-writer masks, header).
+The trace is written into an invalid way of its set, or else the set's
+pseudo-LRU way. A fill write uses the way's macros for one cycle and waits while
+a lookup uses that way. Trace-path uops are not captured, so a resident trace is
+not rebuilt. A block captured twice before its first install can be installed
+twice, in two ways of the set. Both copies hold the same uops, so the lookup
+rule of section 4.1 makes the duplicate harmless.
+
+Each install is announced on the fill port in the cycle of its write (thread,
+start PC, context, branch count, directions, uop count, next PC), so that the
+front end's trace predictor learns which traces exist. A lookup taken from the
+next cycle on can hit the new trace.
+
+4.4 Invalidation
+================
+
+When a fence.i or an sfence.vma commits, dsc_tc clears every valid bit in one
+cycle, and dsc_tfill drops every captured and pending trace of both threads. An
+invalidate and a fill write in the same cycle leave the line invalid, and no
+install notice is given for that write. A lookup already in F2 completes,
+because its line was valid when it was selected. The thread that executed the
+fence.i or sfence.vma is flushed by serialization (section 8.4).
+
+===========================
+5 Thread Select and Bundles
+===========================
+
+5.1 Bundle Formation
+====================
+
+A rename bundle holds at most six uops of one thread, taken in program order
+either from the thread's queued trace lines or from one decode group, never
+both. dsc_tsel takes trace uops across at
+most one line boundary, so that a short line does not waste rename lanes. A
+bundle therefore holds at most two trace starts. The bundle ends early rather
+than hold more than 12 first-use live-ins, counted as the sum of the slots'
+``first_uses``.
+
+5.2 Thread Select
+=================
+
+Each cycle dsc_tsel selects at most one thread whose queue holds a bundle and
+whose thread enable is set. Under the default occupancy-count policy the
+thread with fewer uops in the scheduler wins, and ties alternate. ``RegCtrl``
+bit 4 selects plain round robin instead. The repairing thread has priority in
+the cycle its correct-path bundle can enter R1 (section 6.4).
+
+A thread's bundle is selected only when the whole bundle is covered by each of
+the following resources, counted after the needs of that thread's bundles
+already selected and not yet through D:
+
+* free tags of each class in the thread's own free lists,
+* ROB rows within the thread's ROB cap and free in the shared pool, after the
+  free slots of the thread's tail row,
+* scheduler entries within the thread's scheduler cap and free in the bank that
+  each uop is steered to,
+* load and store credits of the thread.
+
+Each bank keeps ``BankShare`` = 6 entries per thread that the other thread
+cannot take, so a thread holds at most 18 entries of a bank. Dispatch therefore
+never stalls on a resource, and one thread without resources never blocks the
+other. A cap counts the thread's own held rows or entries, and a bundle is
+selected only when that count plus the bundle stays at or below the cap. A cap
+write takes effect from the next cycle.
+
+========
+6 Rename
+========
+
+6.1 Maps and Source Resolution
+==============================
+
+Each thread has a speculative map in dsc_rat and an architectural map in
+dsc_rob, each of 63 entries of 9-bit tags (x1 to x31 at indices 0 to 30, f0 to
+f31 at 31 to 62). R1 reads the speculative map and writes the bundle's new
+mappings at the end of R1, so the same thread's next bundle, one cycle behind,
+reads the updated map without a bypass. The map has 12 read ports and 6 write
+ports. Only enabled read ports count as map reads.
+
+On the trace path R1 reads only sources flagged ``SrcLiveFirst`` and writes only
+live-out slots. Other sources are resolved in R2 from a trace record holding
+the trace's live-in tags and each slot's new tag. The record persists across the
+trace's bundles. Each thread keeps two trace records, chosen by line parity,
+because a bundle can hold the end of one line and the start of the next. In such
+a bundle the second line's first-use live-ins are also compared with the first
+line's live-outs in the same bundle, and the newest of those wins over the map.
+
+On the decode path R1 reads every source and compares it with the older
+destinations of its group, and R2 selects the newest producer's tag. The same
+compare and select logic serves both paths. R3 marks each new tag busy in the
+ready table.
+
+6.2 Free Lists
+==============
+
+dsc_free keeps a circular list of free tags per thread and class. Each thread
+owns half of each class. Thread 0 owns integer tags 0 to 127 and FP tags 0 to
+95. Thread 1 owns integer tags 128 to 255 and FP tags 96 to 191. R1 pops up to
+six tags of each class. Commit pushes released tags at the tail, up to six of
+each class a cycle, and a tag released in cycle c can be allocated from cycle
+c+1. Beside the allocation head each list keeps a commit head, which advances
+as destination-writing uops commit.
+
+Moving the allocation head back frees every tag allocated after that point in
+one cycle. This is safe because those tags sit just behind the head, and a push
+cannot reach them before every older free slot is refilled, which cannot happen
+while they are allocated. A full flush sets the allocation head to the commit
+head.
+
+The reset state of each thread is given in the following table (base 0 for
+thread 0, base 128 integer and 96 FP for thread 1). The ready table resets with
+every tag ready and zero poison.
+
+========================  =========================================================
+State                     Value after reset
+========================  =========================================================
+Map of x1 to x31          Integer tags base+0 to base+30
+Map of f0 to f31          FP tags base+0 to base+31
+Integer free list         97 tags, base+31 to base+127 in ascending order
+FP free list              64 tags, base+32 to base+95 in ascending order
+========================  =========================================================
+
+6.3 Checkpoints
+===============
+
+dsc_ckpt holds 16 checkpoints per thread. In R1 a checkpoint is taken at every
+trace start whose trace holds a conditional branch or ends in an indirect jump,
+and at every decode-group conditional branch or indirect jump, while one is
+free. A bundle that holds two such trace starts takes two. When none is free,
+rename goes on without one. The checkpoint reference (id and exit index) travels
+with the control-transfer uop to its issue port and comes back on the
+resolution lane.
+
+A trace checkpoint holds the following:
+
+* the speculative map as it stands before the trace's first write (for the
+  second line of a bundle, after the first line's writes in that bundle),
+* the allocation heads,
+* the trace's slot record (destination class, architectural register and new
+  tag per slot), filled in as its uops pass R1,
+* the line's last-writer masks and exit positions.
+
+A decode-group checkpoint holds the map after the group's writes and the heads.
+
+A trace checkpoint covers the trace's conditional branches and a trace-ending
+indirect jump. A decode-group checkpoint covers the group's control transfer.
+Each keeps a bit per covered branch that has not resolved. A correct resolution
+clears that branch's bit. A repair at exit k clears the bits of the exits after
+k and marks exit k resolved. The checkpoint is freed exactly once, in the cycle
+in which no covered branch is left unresolved or in which a flush squashes its
+first uop, whichever comes first. Commit never frees a checkpoint. A full flush
+frees every checkpoint of its thread. A freed checkpoint can be taken again
+from the next cycle.
+
+6.4 One-Cycle Repair
+====================
+
+A repair starts when a resolution with ``mispredict`` set and a valid
+checkpoint reference is accepted on the thread's lane. The resolution's
+``target`` is the PC at which the thread continues. Cycles are counted from the
+resolution.
+
+=====  =========================================================================
+Cycle  Action
+=====  =========================================================================
+0      Resolution presented and accepted. A trace request of the same thread
+       in this cycle is taken as the first correct-path fetch.
+1      dsc_ckpt writes the merged map and the allocation heads and frees the
+       younger checkpoints. The thread's uops younger than the branch are
+       flushed in every unit and on the flush port.
+2      R1 accepts the thread's next bundle, with priority over the other thread.
+=====  =========================================================================
+
+The merged map gives each architectural register the tag of the slot at or
+before exit k whose ``last_writer`` bit k is set, or else the checkpoint's tag.
+For a decode-group checkpoint the map is the checkpoint's map. The allocation
+heads are set to the checkpoint's heads advanced by the tags of each class
+allocated up to the exit. The other thread's maps, free-list share, checkpoints
+and bundles in R1 to D are not touched.
+
+In cycle 0 the thread's request ready is high, whatever its queue and its
+outstanding decode block hold, and the front end gives the repairing thread's
+request priority over the other thread's. When it hits, the first
+correct-path bundle enters R1 in cycle 2. Trace lines requested before cycle 0
+and decode groups taken in cycle 0 or earlier are discarded.
+
+When both threads resolve mispredicts in the same cycle, both are repaired in
+cycle 1 independently. The lookup port and R1 take one thread a cycle, so one
+thread's bundle enters R1 in cycle 2 and the other's in cycle 3. This is a limit
+of the specification, and the harness reports such events apart from single
+repairs.
+
+6.5 Walk
+========
+
+A mispredict resolution without a valid checkpoint reference is repaired by a
+walk. Commit of that thread pauses. In cycle 1 the speculative map is loaded
+from the architectural map and the allocation heads from the commit heads, and
+the younger uops are flushed as for a repair. From cycle 2 dsc_ckpt walks the
+thread's uncommitted ROB entries from the oldest up to and including the branch,
+six uops a cycle, writing each destination mapping and advancing the heads. For
+n uops the walk takes ceil(n/6) cycles, and R1 accepts the thread's next bundle
+in the cycle after the last walk cycle. The other thread renames and commits as
+before.
+
+One walk runs at a time. A walk needed by the other thread starts in the cycle
+after the running walk ends. A resolution of an older branch of the walking
+thread restarts repair from that branch, from its checkpoint when it holds one
+and by a new walk otherwise. A resolution of a uop that the walk's flush
+squashed is ignored.
+
+=========================
+7 Dispatch and Scheduling
+=========================
+
+7.1 Dispatch
+============
+
+dsc_disp takes one bundle a cycle from R3 and dispatches all of it. It allocates
+ROB entries, scheduler entries and LSQ credits, assigns each uop its age, reads
+the ready bit and the ready poison of every source, and announces each memory
+uop on the LSQ allocation port. A load takes a load credit. A store and an AMO,
+LR or SC take a store credit and are announced as stores. A source whose
+producer broadcasts in the dispatch cycle is written ready with the broadcast's
+poison. Every uop carries a 9-bit age that orders it against other uops of its
+thread, so that each unit can squash the younger uops of one thread. At most
+224 uops of a thread are in flight, so the wrapping age compares without
+ambiguity.
+
+7.2 Banks and Ports
+===================
+
+The four banks serve fixed ports, as the following table shows. Each bank takes
+up to six writes a cycle.
+
+====  ========================================  ====================================
+Bank  Ports                                     Uops
+====  ========================================  ====================================
+0     I0 (ALU, multiply), I1 (ALU, divide)      Integer
+1     I2 (ALU), I3 (ALU, branch, jump, system)  Integer, control transfers, CSR,
+                                                system
+2     LD0, LD1, ST                              Loads, stores, AMO, LR, SC
+3     FP0, FP1                                  FP arithmetic, conversion, moves,
+                                                divide and square root
+====  ========================================  ====================================
+
+Integer ALU uops are spread between banks 0 and 1 by occupancy. CSR and system
+uops issue on I3 with the ALU latency. AMO, LR and SC issue on ST, wake their
+destination through the late-wakeup port and complete on an LSQ lane. The issue
+ports are numbered from I0 = 0 to FP1 = 8 in the order I0, I1, I2, I3, LD0,
+LD1, ST, FP0, FP1.
+
+7.3 Wakeup, Select and Result Reservation
+=========================================
+
+A uop appears on its issue port in the cycle in which it is selected. A uop
+selected in cycle t with fixed latency L broadcasts its destination tag in
+cycle t+L-1, so that a dependent can be selected from cycle t+L. The fixed
+latencies are given in the following table.
+
+==========================  =====  ==============================================
+Uops                        L      Result
+==========================  =====  ==============================================
+ALU, branch, jump, CSR      1      Broadcast in t
+Multiply                    3      Broadcast in t+2
+Load (speculative)          3      Broadcast in t+2, outcome in t+5
+FP arithmetic               4      Broadcast in t+3
+Divide, FP divide and sqrt  late   Late-wakeup port, late completion lane
+==========================  =====  ==============================================
+
+Single-cycle uops therefore issue back to back. Because one port issues uops of
+different latencies, each port keeps a reservation of its broadcast cycles
+eight cycles ahead, and select masks a candidate whose result cycle is already
+taken. The reservation also holds the cycle in which the uop completes on the
+port's own completion lane (Dschubba-SMT Interface Specification, section 3.5).
+At most one broadcast is made per bus and one completion per lane in a cycle.
+
+Each bank selects, per port, the oldest ready entry over both threads, except
+that a thread demoted by dsc_replay loses to the other. An operand
+comparator is enabled only while its entry is valid, its operand is not ready,
+and the broadcast's class matches the operand's. A bank with no valid entry and
+no write holds its flops behind a clock gate.
+
+7.4 Load Shadow and Poison
+==========================
+
+A load selected in cycle t broadcasts its tag speculatively in t+2, so its
+dependents can be selected from t+3. Its outcome (hit, miss or conflict) is
+presented on the load-response port in t+5, and the poison port carries the
+resulting clear or cancel in t+6, which acts in t+6. Dependents selected in t+3
+to t+5, and their own dependents in that window, form the load's shadow.
+
+dsc_replay gives each load one bit of a 16-bit poison vector at select (cycle
+t). The bit is freed when the load's outcome acts (t+6), or in the cycle in
+which the load itself is cancelled or squashed, and can be given to another load
+from the next cycle. Two load ports hold a bit for at most seven cycles each, so
+at most 14 bits are in use and a load never waits for a bit.
+
+A broadcast carries the union of its uop's source poisons, plus its own bit for
+a load. Each scheduler operand keeps the poison of its producer. The ready table
+keeps, beside each tag's ready bit, the poison of the broadcast that set it, so
+that a uop dispatched during a load's shadow inherits the load's poison. An
+entry selected with nonzero poison stays allocated until its poison clears. A
+load's entry stays allocated until its outcome acts.
+
+7.5 Clear and Cancel
+====================
+
+Each cycle dsc_replay presents the bits resolved in the previous cycle on the
+poison port, as a clear mask for hits and a cancel mask for misses and
+conflicts. A bit appears in at most one mask, once per allocation.
+
+On a clear the bit is removed from every scheduler entry, every ready-table
+poison and every in-flight uop. The execution cluster removes it from its own
+in-flight uops in the same cycle.
+
+On a cancel the following happens in the same cycle:
+
+* the execution cluster drops every in-flight uop whose poison holds the bit,
+  and never reports its completion, resolution, load outcome or late wakeup,
+* scheduler entries whose poison holds the bit return to waiting, and their
+  poisoned operands become not ready,
+* every tag whose ready poison holds the bit, the load's own destination
+  included, is marked busy,
+* every broadcast already reserved by a cancelled uop is killed,
+* the bit of every load cancelled by it is freed.
+
+A missed load completes later from the LSQ, which wakes its destination through
+the late-wakeup port. A conflicted load stays in its entry and reissues. The
+LSQ gives a load that is cancelled or squashed no outcome and no completion.
+
+A resolution carries the branch's poison, and a completion carries the uop's
+poison. A resolution or a completion whose poison meets a cancel in its own
+cycle is dropped.
+
+7.6 Report Latencies
+====================
+
+The execution cluster reports a uop no earlier than the latencies in the
+following table, counted from the uop's select in cycle u. A uop in the shadow
+of a load selected in t has u of t+3 or later, and the load's cancel acts in
+t+6.
+
+================  =======  ==========================================================
+Report            Minimum  Reason
+================  =======  ==========================================================
+Completion        u+3      The cancel reaches every shadow uop no later than its
+                           completion. A completion in the cancel cycle is dropped.
+Resolution        u+4      The cancel always comes first, so the cluster never
+                           presents a resolution that the engine drops, and the
+                           front end never follows a misprediction that the
+                           engine ignored.
+Late wakeup       u+7      A late wakeup never meets the cancel of the same tag,
+                           which would mark the tag busy again and lose the wakeup.
+================  =======  ==========================================================
+
+A control transfer's resolution comes no later than its completion, so that a
+branch never commits before it resolves.
+
+7.7 Reissue Bound and Replay Throttle
+=====================================
+
+A cancelled uop whose operands are all ready again is reissued within 48 cycles
+(twice the bank size). Under oldest-first select at most 23 older candidates
+compete for its port, each taking a cycle, and reservation collisions take at
+most as many again.
+
+dsc_replay counts, per thread, the load outcomes that cancel (miss or conflict)
+over consecutive windows of ``RegReplayWin`` cycles starting after reset. A
+thread whose count in a window exceeds ``RegReplayThr`` is demoted for the whole
+next window. A window length of zero disables demotion. A register write takes
+effect at the start of the next window.
+
+===========================
+8 Reorder Buffer and Commit
+===========================
+
+8.1 Rows and Caps
+=================
+
+The ROB holds 224 entries as 56 rows of 4. A ROB id is {row, column}, 6 bits
+above 2. A thread fills its tail row before it takes a free row, and a row
+returns to the shared pool when its last uop commits or is squashed. A partly
+committed head row and a partly filled tail row per thread strand at most 12
+entries, and the caps count whole rows. Each entry holds completion and
+exception state, PC, destination class, architectural register and tag,
+previous tag, checkpoint reference, and the flags for control, load, store and
+serializing uops.
+
+8.2 Commit and Release
+======================
+
+A thread is ready to commit when its oldest uop has completed and no walk of
+that thread is running. Each cycle one ready thread commits up to six of its
+oldest completed uops, alternating between the threads when both are ready. A
+commit group ends before a uop that is not complete or holds an exception, and
+after a serializing uop.
+
+For each committed destination the architectural map's previous tag is released
+to the thread's free list and the architectural map takes the new tag. When two
+uops of one commit group write the same register, the second releases the tag
+that the first installed. The commit port reports each committed uop to the
+execution cluster and the LSQ in program order.
+
+8.3 Traps
+=========
+
+An exception is recorded at completion and taken when its uop is the oldest of
+its thread. This holds at any uop of a trace, because every trace uop has its
+own ROB entry. The older uops commit, in earlier cycles or in the trap cycle,
+and the trapping uop does not commit. In the trap cycle the trap port reports
+thread, PC, cause and value, and the thread is flushed from the trapping uop on
+in every unit. Its speculative map is loaded from the architectural map, its
+allocation heads from the commit heads, and its checkpoints are freed. The
+neighborhood vectors to its handler itself.
+
+8.4 Serializing Uops
+====================
+
+A serializing uop (``FuCsr``, ``FuSys``, ``FuAmo``) issues only as the oldest
+uncommitted uop of its thread. In the cycle it commits, the thread's younger
+uops are flushed as for a trap, and the flush port gives the next sequential PC
+as the refetch PC. For mret and sret the neighborhood redirects to its own
+return address. A serializing uop that completes with an exception traps
+instead. fence.i and sfence.vma also invalidate the trace cache and drop every
+captured and pending trace (section 4.4) in the cycle they commit.
+
+8.5 Flushes
+===========
+
+A flush squashes uops of one thread in every unit. A mispredict flushes the
+uops younger than the branch in cycle 1 of its repair or walk. A trap flushes
+every uop of the thread in the trap cycle, and a serializing uop flushes every
+younger uop in the cycle it commits, with the next sequential PC as refetch PC.
+While rst_n is low both threads are flushed in every cycle. The encoding of
+each cause on the flush port is given in the Dschubba-SMT Interface
+Specification, section 3.9, with the rules for requests and reports around a
+flush.
+
+========
+9 Resets
+========
+
+The engine has two synchronous active-low resets on the one clock: rst_n for
+the engine and presetn for the APB registers and counters. No port accepts a
+transfer while the logic behind it is in reset. Their effects are given in the
+following table.
+
+==========================  =====================================================
+Situation                   Behaviour
+==========================  =====================================================
+rst_n low                   Every ready is low, every valid output is low and
+                            both threads show flush_valid and flush_all. All work
+                            of both threads ends, in mid-traffic as well. Inputs
+                            other than APB are ignored. Registers keep their
+                            values, counters hold, and the APB keeps working.
+First cycle after rst_n     Engine state is at reset, with an empty trace cache,
+                            empty queues and ROB, reset maps and free lists, full
+                            credits and no poison bit in use. Request and decode
+                            readies are high and a transfer presented in this
+                            cycle is taken. The neighborhood sends nothing for
+                            work from before the reset and restarts its own
+                            credits.
+presetn low                 pready and prdata are zero and no APB transfer
+                            completes. Registers and counters take their reset
+                            values at the first clock edge at which presetn is
+                            sampled low, and the engine works with those values
+                            from the following cycle. The engine is otherwise
+                            unaffected and its traffic continues.
+First cycle after presetn   pready is high. A transfer in its access phase in
+                            this cycle completes against the reset values.
+==========================  =====================================================
+
+================
+10 Power Enables
+================
+
+dsc_pm drives the decode enable per thread, a clock enable per scheduler bank,
+and clock enables for the trace-cache tag and fill logic. dsc_tc enables only
+the hit way's macros. The decode enable is high after reset and in the lite
+build. Clock gates sit behind the ``dsc_clock_gate`` wrapper and RAMs behind the
+``dsc_ram`` wrapper. Idle storage and comparators hold still: an empty bank, an
+unused way and the fill logic with no work receive no clock edge.
+
+=========================
+11 Correctness Invariants
+=========================
+
+The design rests on three invariants. They are checked by assertions in the
+bound checker modules and proved with 8 registers per class and 4 scheduler
+entries.
+
+1. Every physical register is exactly one of free, mapped or awaiting release.
+2. Every uop completes once and retires once in program order per thread, and
+   every cancelled uop reissues within the bound of section 7.7.
+3. One thread's repair never touches the other thread's maps or free-list
+   share.
+
+Checkpoint restore plus re-application of the last-writer slots is also proved
+equal to serial rename.
+
+==========
+12 Targets
+==========
+
+The engine is designed to the targets in the following table. Each is measured
+by the harness from the event counters (Dschubba-SMT Interface Specification,
+section 4.3).
+
+======================  ==============  =================================================
+Target                  Figure          Condition
+======================  ==============  =================================================
+Rename rate             5.0 or more     Uops renamed per cycle over both threads, on
+                                        trace-resident loops with no mispredicts and no
+                                        back-end stalls
+Repair latency          2 or fewer      Cycles from the resolution of a trace-exit
+                                        mispredict, with a checkpoint held, to the
+                                        thread's first correct-path bundle in R1
+Other thread's rate     90% or more     Rename rate the other thread keeps during those
+                                        repairs
+Map reads               0.7 or fewer    Map-table reads per renamed uop on the trace path
+Comparators enabled     under 40%       Average fraction of wakeup comparators enabled
+                                        per cycle, with the scheduler half full
+======================  ==============  =================================================
+
+========================
+13 Replay Protocol Model
+========================
+
+Two Murphi models, one of the load-outcome, clear and cancel messages and one of
+the scheduler and replay pipeline cycle by cycle, check poison-bit ownership,
+operand data, issue order and freedom from deadlock at the smallest size at
+which requests collide, and their results and what they leave out are recorded
+in this section.
+
+========================
+14 Implementation Status
+========================
+
+The state of each feature is given in the following table. Until one-cycle
+repair and the walk are built, a mispredict is recovered when the branch reaches
+the ROB head: the branch commits, and the thread is flushed as for a serializing
+uop with the resolution target as refetch PC.
+
+==============================================  ===========================
+Feature                                         Status
+==============================================  ===========================
+Trace lookup and delivery                       in design
+Trace build and install                         in design
+Thread select and bundle formation              in design
+Rename and free lists                           in design
+Checkpoint capture                              in design
+One-cycle repair                                specified, not yet built
+Walk                                            specified, not yet built
+Dispatch                                        in design
+Wakeup and select                               in design
+Speculative load wakeup and poison              in design
+Load miss and conflict cancel, replay throttle  specified, not yet built
+Commit, traps and serializing uops              in design
+Power enables, registers and counters           in design
+smt2 build top                                  in design
+lite build top                                  specified, not yet built
+==============================================  ===========================
