@@ -32,3 +32,7 @@ lib/dsc_ram.sv
 lib/dsc_clock_gate.sv
 
 // Units
+rob/dsc_rob_exc.sv
+rob/dsc_rob_map.sv
+rob/dsc_rob.sv
+pm/dsc_pm.sv

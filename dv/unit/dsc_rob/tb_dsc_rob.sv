@@ -1,0 +1,1110 @@
+// =============================================================================
+// tb_dsc_rob.sv : reorder buffer unit test against a reference model
+// =============================================================================
+
+module tb_dsc_rob;
+  import dsc_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset and the unit
+  // ===========================================================================
+
+  localparam longint Watchdog = 200000;
+
+  logic clk;
+  logic rst_n = 1'b0;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  dsc_rob_if rob_bus ();
+  dsc_release_if release_bus ();
+  dsc_flush_if flush_bus ();
+  dsc_walk_if walk_bus ();
+  dsc_commit_if commit_bus ();
+  dsc_resolve_if resolve_bus ();
+  dsc_poison_if poison_bus ();
+  dsc_event_if event_bus ();
+
+  logic      [NumCompLanes-1:0] comp_valid;
+  complete_t [NumCompLanes-1:0] comp;
+  logic      [ CommitWidth-1:0] commit_valid;
+  thread_t                      commit_thread;
+  commit_t   [ CommitWidth-1:0] commit;
+  logic                         trap_valid;
+  trap_t                        trap;
+  logic      [  NumThreads-1:0] flush_valid;
+  logic      [  NumThreads-1:0] flush_all;
+  age_t      [  NumThreads-1:0] flush_age;
+  pc_t       [  NumThreads-1:0] flush_pc;
+
+  dsc_rob u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dispatch     (rob_bus.rob),
+      .free_list    (release_bus.rob),
+      .flush        (flush_bus.rob),
+      .walk         (walk_bus.rob),
+      .retire       (commit_bus.rob),
+      .resolve      (resolve_bus.listen),
+      .poison       (poison_bus.listen),
+      .events       (event_bus.rob),
+      .comp_valid   (comp_valid),
+      .comp         (comp),
+      .commit_valid (commit_valid),
+      .commit_thread(commit_thread),
+      .commit       (commit),
+      .trap_valid   (trap_valid),
+      .trap         (trap),
+      .flush_valid  (flush_valid),
+      .flush_all    (flush_all),
+      .flush_age    (flush_age),
+      .flush_pc     (flush_pc)
+  );
+
+  // ===========================================================================
+  // Reference model state
+  // ===========================================================================
+
+  class Uop;
+    int                        serial;
+    thread_t                   thread;
+    rob_id_t                   rob_id;
+    age_t                      age;
+    pc_t                       pc;
+    logic                      rvc;
+    fu_e                       fu;
+    op_t                       op;
+    areg_ref_t                 dst;
+    ptag_ref_t                 dst_tag;
+    longint                    disp_cycle;
+    longint                    comp_plan;
+    bit                        comp_sent;
+    longint                    done_vis;
+    bit                        exc_plan;
+    bit                        exc;
+    cause_t                    cause;
+    logic      [XlenWidth-1:0] tval;
+    bit                        needs_res;
+    longint                    res_plan;
+    bit                        res_sent;
+    longint                    res_vis;
+    bit                        mp_plan;
+    pc_t                       target;
+    poison_t                   poison;
+  endclass
+
+  typedef struct {
+    logic [CommitWidth-1:0]    valid;
+    thread_t                   thread;
+    commit_t [CommitWidth-1:0] lane;
+  } exp_commit_t;
+
+  typedef struct {
+    thread_t                 thread;
+    logic [CommitWidth-1:0]  int_valid;
+    ptag_t [CommitWidth-1:0] int_tag;
+    logic [CommitWidth-1:0]  fp_valid;
+    ptag_t [CommitWidth-1:0] fp_tag;
+    int                      int_count;
+    int                      fp_count;
+  } exp_release_t;
+
+  typedef struct {
+    thread_t thread;
+    age_t    age;
+    pc_t     pc;
+  } exp_flush_t;
+
+  longint               cyc = 0;
+  int                   reset_cycles;
+  int                   errors;
+  string                test_name;
+
+  Uop                   queue_q      [NumThreads] [$];
+  int                   rows_q       [NumThreads] [$];
+  int                   tail_col     [NumThreads];
+  logic   [RobRows-1:0] pool;
+  typedef map_t [NumThreads-1:0] maps_t;
+  typedef age_t [NumThreads-1:0] ages_t;
+
+  maps_t arch;
+  maps_t arch_expected;
+  bit pending[NumThreads];
+  bit last_thread;
+  age_t next_age[NumThreads];
+  pc_t next_pc[NumThreads];
+  int serial_count;
+
+  exp_commit_t exp_commit[longint];
+  trap_t exp_trap[longint];
+  exp_release_t exp_release[longint];
+  exp_flush_t exp_flush[longint];
+  logic [RobRows-1:0] exp_row_release[longint];
+  bit exp_invalidate[longint];
+  logic [NumThreads-1:0] exp_oldest_valid[longint];
+  ages_t exp_oldest_age[longint];
+  maps_t arch_snap[longint];
+
+  // Observations for the directed cases
+  bit seen_trap_at[CommitWidth];
+  bit seen_bypass;
+  bit seen_full;
+  int seen_alternations;
+  bit seen_serial_flush;
+  bit seen_serial_rvc;
+  bit seen_mispredict_flush;
+  bit seen_invalidate;
+  int seen_first_dispatch;
+  longint commits_total;
+
+  // ===========================================================================
+  // Stimulus knobs
+  // ===========================================================================
+
+  int knob_dispatch;  // percent of cycles with a dispatch
+  int knob_complete;  // percent chance a ready uop completes in a cycle
+  int knob_exception;  // per mille
+  int knob_mispredict;  // percent of resolved branches
+  int knob_serial;  // per mille of uops that serialize
+  int knob_cancel;  // percent of cycles with a cancel mask
+  int knob_pause;  // percent of cycles with walk pause
+  int knob_stray;  // percent: completions for squashed uops in the flush cycle
+  int cap_rows[NumThreads];
+  bit knob_enable[NumThreads];
+  int knob_min_lat;
+
+  // Directed bundles, taken by the driver before random ones
+  typedef struct {
+    thread_t   thread;
+    int        count;
+    fu_e       fu[BundleWidth];
+    op_t       op[BundleWidth];
+    areg_ref_t dst[BundleWidth];
+    bit        exc[BundleWidth];
+    bit        mp[BundleWidth];
+    bit        rvc[BundleWidth];
+    int        latency[BundleWidth];
+  } bundle_t;
+
+  bundle_t directed_q[$];
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  function automatic map_t reset_map(int t);
+    map_t m;
+    for (int i = 0; i < NumArchRegs; i++) begin
+      if (i < 31) m[i] = '{fp: 1'b0, idx: preg_idx_t'(t * 128 + i)};
+      else m[i] = '{fp: 1'b1, idx: preg_idx_t'(t * 96 + i - 31)};
+    end
+    return m;
+  endfunction
+
+  function automatic int areg_index(areg_t a);
+    return a.fp ? 31 + int'(a.num) : int'(a.num) - 1;
+  endfunction
+
+  function automatic int pool_count();
+    int n = 0;
+    for (int r = 0; r < RobRows; r++) n += int'(pool[r]);
+    return n;
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 10) $display("[%0d] %s: %s", cyc, test_name, what);
+  endtask
+
+  function automatic void reset_model();
+    for (int t = 0; t < NumThreads; t++) begin
+      queue_q[t].delete();
+      rows_q[t].delete();
+      tail_col[t] = RobCols;
+      arch[t] = reset_map(t);
+      arch_expected[t] = reset_map(t);
+      pending[t] = 1'b0;
+    end
+    pool = '1;
+    last_thread = 1'b0;
+    exp_commit.delete();
+    exp_trap.delete();
+    exp_release.delete();
+    exp_flush.delete();
+    exp_row_release.delete();
+    exp_invalidate.delete();
+    exp_oldest_valid.delete();
+    exp_oldest_age.delete();
+    arch_snap.delete();
+  endfunction
+
+  // ===========================================================================
+  // Output checks, once per cycle after the clock edge
+  // ===========================================================================
+
+  task automatic check_outputs();
+    exp_commit_t ec;
+    logic [RobRows-1:0] rr;
+    if (!rst_n) begin
+      if (flush_valid !== 2'b11 || flush_all !== 2'b11) fail("flush not held in reset");
+      if (flush_pc !== '0 || flush_age !== '0) fail("flush pc or age in reset");
+      if (rob_bus.head_valid !== '0) fail("oldest valid in reset");
+      if (commit_valid !== '0) fail("commit in reset");
+      if (trap_valid !== 1'b0) fail("trap in reset");
+      if (release_bus.valid !== 1'b0) fail("release in reset");
+      if (rob_bus.row_release !== '0) fail("row release in reset");
+      return;
+    end
+
+    // Commit group and trap
+    if (exp_commit.exists(cyc)) ec = exp_commit[cyc];
+    else ec.valid = '0;
+    if (commit_valid !== ec.valid) begin
+      fail($sformatf("commit mask %b, expected %b", commit_valid, ec.valid));
+    end else if (ec.valid != '0) begin
+      if (commit_thread !== ec.thread) fail("commit thread");
+      for (int i = 0; i < CommitWidth; i++) begin
+        if (ec.valid[i] && commit[i] !== ec.lane[i]) begin
+          fail($sformatf("commit lane %0d %h, expected %h", i, commit[i], ec.lane[i]));
+        end
+      end
+    end
+    if (commit_bus.valid !== commit_valid || commit_bus.lane !== commit) fail("commit_if differs");
+    for (int t = 0; t < NumThreads; t++) begin
+      int n = (ec.valid != '0 && ec.thread == t) ? $countones(ec.valid) : 0;
+      if (int'(event_bus.commits[t]) != n) fail("commit event count");
+    end
+    if (exp_trap.exists(cyc)) begin
+      if (trap_valid !== 1'b1) fail("trap missing");
+      else if (trap !== exp_trap[cyc]) fail($sformatf("trap %h, expected %h", trap, exp_trap[cyc]));
+    end else if (trap_valid !== 1'b0) begin
+      fail("unexpected trap");
+    end
+    if (flush_bus.invalidate !== exp_invalidate.exists(cyc)) fail("invalidate");
+
+    // Release to the free lists
+    if (exp_release.exists(cyc)) begin
+      exp_release_t er = exp_release[cyc];
+      if (release_bus.valid !== 1'b1) fail("release missing");
+      else begin
+        if (release_bus.thread !== er.thread) fail("release thread");
+        if (release_bus.int_valid !== er.int_valid || release_bus.fp_valid !== er.fp_valid)
+          fail($sformatf(
+               "release valid %b %b, expected %b %b",
+               release_bus.int_valid,
+               release_bus.fp_valid,
+               er.int_valid,
+               er.fp_valid
+               ));
+        for (int i = 0; i < CommitWidth; i++) begin
+          if (er.int_valid[i] && release_bus.int_tag[i] !== er.int_tag[i])
+            fail($sformatf(
+                 "int release %0d tag %h, expected %h", i, release_bus.int_tag[i], er.int_tag[i]));
+          if (er.fp_valid[i] && release_bus.fp_tag[i] !== er.fp_tag[i])
+            fail($sformatf(
+                 "fp release %0d tag %h, expected %h", i, release_bus.fp_tag[i], er.fp_tag[i]));
+        end
+        if (int'(release_bus.int_commits) != er.int_count || int'(release_bus.fp_commits) != er.fp_count)
+          fail("commit head counts");
+      end
+    end else if (release_bus.valid !== 1'b0) begin
+      fail("unexpected release");
+    end
+
+    // Flush
+    for (int t = 0; t < NumThreads; t++) begin
+      bit want = exp_flush.exists(cyc) && exp_flush[cyc].thread == t;
+      if (flush_valid[t] !== want || flush_all[t] !== want)
+        fail($sformatf("flush of thread %0d", t));
+      if (flush_bus.valid[t] !== flush_valid[t]) fail("flush_if differs");
+      if (want) begin
+        if (flush_age[t] !== exp_flush[cyc].age) fail("flush age");
+        if (flush_pc[t] !== exp_flush[cyc].pc)
+          fail($sformatf("flush pc %h, expected %h", flush_pc[t], exp_flush[cyc].pc));
+      end
+    end
+
+    // Rows
+    rr = exp_row_release.exists(cyc) ? exp_row_release[cyc] : '0;
+    if (rob_bus.row_release !== rr) begin
+      fail($sformatf("row release %h, expected %h", rob_bus.row_release, rr));
+    end
+    for (int t = 0; t < NumThreads; t++) begin
+      if (int'(rob_bus.rows_held[t]) != rows_q[t].size()) fail($sformatf("rows held %0d", t));
+      if (int'(rob_bus.uops_held[t]) != queue_q[t].size()) fail($sformatf("uops held %0d", t));
+    end
+
+    // Oldest uncommitted uop
+    if (exp_oldest_valid.exists(cyc)) begin
+      for (int t = 0; t < NumThreads; t++) begin
+        if (rob_bus.head_valid[t] !== exp_oldest_valid[cyc][t]) fail("oldest valid");
+        else if (exp_oldest_valid[cyc][t] && rob_bus.head_age[t] !== exp_oldest_age[cyc][t])
+          fail("oldest age");
+        if (flush_bus.oldest_valid[t] !== rob_bus.head_valid[t]) fail("oldest on flush_if");
+      end
+    end
+
+    // Architectural maps
+    if (arch_snap.exists(cyc)) begin
+      maps_t snap;
+      snap = arch_snap[cyc];
+      arch_expected = snap;
+    end
+    for (int t = 0; t < NumThreads; t++) begin
+      if (flush_bus.arch_map[t] !== arch_expected[t]) fail($sformatf("arch map %0d", t));
+    end
+
+    // Observations
+    if (commit_valid != '0 && trap_valid && trap.thread == commit_thread) begin
+      seen_trap_at[$countones(commit_valid)] = 1'b1;
+    end
+    if (trap_valid && commit_valid == '0) seen_trap_at[0] = 1'b1;
+    if (flush_bus.invalidate) seen_invalidate = 1'b1;
+    if (rob_bus.rows_held[0] + rob_bus.rows_held[1] == RobRows) seen_full = 1'b1;
+    commits_total += $countones(commit_valid);
+
+    // Rows come back to the pool
+    pool |= rob_bus.row_release;
+    exp_commit.delete(cyc);
+    exp_trap.delete(cyc);
+    exp_release.delete(cyc);
+    exp_flush.delete(cyc);
+    exp_row_release.delete(cyc);
+    exp_invalidate.delete(cyc);
+    exp_oldest_valid.delete(cyc);
+    exp_oldest_age.delete(cyc);
+    arch_snap.delete(cyc);
+  endtask
+
+  // ===========================================================================
+  // Commit select, from the rules
+  // ===========================================================================
+
+  function automatic bit visible_done(Uop u);
+    return u.disp_cycle < cyc && u.comp_sent && u.done_vis <= cyc;
+  endfunction
+
+  function automatic bit visible_resolved(Uop u);
+    return !u.needs_res || (u.res_sent && u.res_vis <= cyc);
+  endfunction
+
+  task automatic model_commit(input bit pause_now[NumThreads], input int flushing);
+    bit           ready     [NumThreads];
+    int           t;
+    exp_commit_t  ec;
+    exp_release_t er;
+    int           n;
+    bit           trap_now;
+    bit           redirect;
+    Uop           event_uop;
+
+    // Oldest uncommitted uop as the next cycle shows it
+    for (int k = 0; k < NumThreads; k++) begin
+      Uop h;
+      exp_oldest_valid[cyc+1][k] = 1'b0;
+      exp_oldest_age[cyc+1][k]   = '0;
+      if (queue_q[k].size() != 0) begin
+        h = queue_q[k][0];
+        exp_oldest_valid[cyc+1][k] = (h.disp_cycle < cyc) && !pending[k] && (flushing != k);
+        exp_oldest_age[cyc+1][k] = h.age;
+      end
+    end
+
+    for (int k = 0; k < NumThreads; k++) begin
+      ready[k] = 1'b0;
+      if (queue_q[k].size() != 0 && !pending[k] && flushing != k && !pause_now[k]) begin
+        Uop h = queue_q[k][0];
+        ready[k] = visible_done(h) && (h.exc || visible_resolved(h));
+      end
+    end
+    if (!ready[0] && !ready[1]) return;
+    if (ready[0] && ready[1]) begin
+      t = !last_thread;
+      seen_alternations++;
+    end else begin
+      t = ready[1];
+    end
+    last_thread = t;
+
+    ec.valid = '0;
+    ec.thread = thread_t'(t);
+    er = '{
+        thread: thread_t'(t),
+        int_valid: '0,
+        int_tag: '0,
+        fp_valid: '0,
+        fp_tag: '0,
+        int_count: 0,
+        fp_count: 0
+    };
+    n = 0;
+    trap_now = 1'b0;
+    redirect = 1'b0;
+    while (n < CommitWidth && n < queue_q[t].size()) begin
+      Uop u = queue_q[t][n];
+      if (!visible_done(u)) break;
+      if (u.exc) begin
+        trap_now  = 1'b1;
+        event_uop = u;
+        break;
+      end
+      if (!visible_resolved(u)) break;
+
+      ec.valid[n] = 1'b1;
+      ec.lane[n].rob_id = u.rob_id;
+      ec.lane[n].pc = u.pc;
+      ec.lane[n].dst.valid = u.dst_tag.valid;
+      ec.lane[n].dst.areg = u.dst.areg;
+      ec.lane[n].tag = u.dst_tag.tag;
+      ec.lane[n].store = u.fu inside {FuStore, FuAmo};
+      ec.lane[n].load = u.fu == FuLoad;
+
+      // Release of the architectural map's previous tag, one write at a time
+      if (u.dst_tag.valid) begin
+        int idx = areg_index(u.dst.areg);
+        ptag_t prev = arch[t][idx];
+        if (u.dst.areg.fp) begin
+          er.fp_valid[n] = 1'b1;
+          er.fp_tag[n]   = prev;
+          er.fp_count++;
+        end else begin
+          er.int_valid[n] = 1'b1;
+          er.int_tag[n]   = prev;
+          er.int_count++;
+        end
+        for (int j = 0; j < n; j++) begin
+          if (ec.valid[j] && ec.lane[j].dst.valid && ec.lane[j].dst.areg == u.dst.areg)
+            seen_bypass = 1'b1;
+        end
+        arch[t][idx] = u.dst_tag.tag;
+      end
+      n++;
+      if (is_serializing(u.fu) || (u.needs_res && u.mp_plan)) begin
+        redirect  = 1'b1;
+        event_uop = u;
+        break;
+      end
+    end
+
+    if (n != 0) begin
+      longint when;
+      exp_commit[cyc+1] = ec;
+      if (er.int_count + er.fp_count != 0) exp_release[cyc+1] = er;
+      when = cyc + 1;
+      arch_snap[when] = arch;
+    end
+    if (trap_now) begin
+      exp_trap[cyc+1] = '{
+          thread: thread_t'(t),
+          pc: event_uop.pc,
+          cause: event_uop.cause,
+          tval: event_uop.tval
+      };
+      exp_flush[cyc+1] = '{thread: thread_t'(t), age: '0, pc: '0};
+    end
+    if (redirect) begin
+      pc_t target;
+      if (event_uop.needs_res && event_uop.mp_plan) begin
+        target = event_uop.target;
+        seen_mispredict_flush = 1'b1;
+      end else begin
+        target = event_uop.pc + (event_uop.rvc ? 2 : 4);
+        seen_serial_flush = 1'b1;
+        if (event_uop.rvc) seen_serial_rvc = 1'b1;
+      end
+      exp_flush[cyc+1] = '{thread: thread_t'(t), age: '0, pc: target};
+      if (event_uop.fu == FuSys && event_uop.op inside {OpSysFenceI, OpSysSfenceVma}) begin
+        exp_invalidate[cyc+1] = 1'b1;
+      end
+    end
+    if (trap_now || redirect) pending[t] = 1'b1;
+
+    // Retire the group; a row goes back when its column 3 commits
+    for (int i = 0; i < n; i++) begin
+      Uop u = queue_q[t].pop_front();
+      if (u.rob_id[RobColWidth-1:0] == 2'd3) begin
+        int row = rows_q[t].pop_front();
+        if (row != int'(u.rob_id[RobIdWidth-1:RobColWidth])) fail("model row order");
+        if (!exp_row_release.exists(cyc + 1)) exp_row_release[cyc+1] = '0;
+        exp_row_release[cyc+1][row] = 1'b1;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Flush of a thread in the model
+  // ===========================================================================
+
+  Uop stray_q[$];
+
+  task automatic model_flush(int t);
+    if (!exp_row_release.exists(cyc + 1)) exp_row_release[cyc+1] = '0;
+    foreach (rows_q[t][i]) exp_row_release[cyc+1][rows_q[t][i]] = 1'b1;
+    stray_q = queue_q[t];
+    rows_q[t].delete();
+    queue_q[t].delete();
+    tail_col[t] = RobCols;
+    pending[t]  = 1'b0;
+  endtask
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  function automatic Uop make_uop(int t, fu_e fu, op_t op, areg_ref_t dst, bit exc, bit mp, bit rvc,
+                                  int latency);
+    Uop u = new();
+    u.serial = serial_count++;
+    u.thread = thread_t'(t);
+    u.age = next_age[t];
+    next_age[t] = next_age[t] + 1;
+    u.pc = next_pc[t];
+    u.rvc = rvc;
+    next_pc[t] = next_pc[t] + (rvc ? 2 : 4);
+    u.fu = fu;
+    u.op = op;
+    u.dst = dst;
+    u.dst_tag.valid = is_renamed(dst);
+    u.dst_tag.tag.fp = dst.areg.fp;
+    u.dst_tag.tag.idx = preg_idx_t'($urandom);
+    u.comp_plan = cyc + latency;
+    u.exc_plan = exc;
+    u.cause = cause_t'($urandom);
+    u.tval = {$urandom, $urandom};
+    u.needs_res = fu inside {FuBr, FuJalr};
+    u.res_plan = cyc + latency + 1;
+    u.mp_plan = mp;
+    u.target = pc_t'({$urandom, $urandom}) & ~pc_t'(1);
+    u.poison = ($urandom_range(99) < 10) ? poison_t'(1 << $urandom_range(15)) : '0;
+    return u;
+  endfunction
+
+  function automatic bundle_t random_bundle(int t);
+    bundle_t b;
+    b.thread = thread_t'(t);
+    b.count  = $urandom_range(BundleWidth, 1);
+    for (int i = 0; i < BundleWidth; i++) begin
+      int pick = $urandom_range(999);
+      b.op[i]  = '0;
+      b.rvc[i] = $urandom_range(3) == 0;
+      if (pick < knob_serial) begin
+        case ($urandom_range(
+            3
+        ))
+          0: b.fu[i] = FuCsr;
+          1: b.fu[i] = FuAmo;
+          default: begin
+            b.fu[i] = FuSys;
+            b.op[i] = op_t'($urandom_range(2));
+          end
+        endcase
+      end else if (pick < 450) b.fu[i] = FuAlu;
+      else if (pick < 550) b.fu[i] = FuLoad;
+      else if (pick < 630) b.fu[i] = FuStore;
+      else if (pick < 760) b.fu[i] = FuBr;
+      else if (pick < 790) b.fu[i] = FuJal;
+      else if (pick < 820) b.fu[i] = FuJalr;
+      else if (pick < 900) b.fu[i] = FuFpu;
+      else b.fu[i] = FuMul;
+      b.dst[i].valid = !(b.fu[i] inside {FuStore, FuBr}) && $urandom_range(9) != 0;
+      b.dst[i].areg.fp = (b.fu[i] == FuFpu) && $urandom_range(3) != 0;
+      b.dst[i].areg.num = 5'($urandom_range(b.dst[i].areg.fp ? 31 : 7));
+      b.exc[i] = $urandom_range(999) < knob_exception;
+      b.mp[i] = $urandom_range(99) < knob_mispredict;
+      b.latency[i] = knob_min_lat + $urandom_range(12);
+    end
+    return b;
+  endfunction
+
+  // Rows for n more uops of thread t, under its cap and from the pool
+  function automatic int rows_needed(int t, int n);
+    int room = RobCols - tail_col[t];
+    if (n <= room) return 0;
+    return (n - room + RobCols - 1) / RobCols;
+  endfunction
+
+  function automatic int take_row();
+    int start = $urandom_range(RobRows - 1);
+    for (int k = 0; k < RobRows; k++) begin
+      int r = (start + k) % RobRows;
+      if (pool[r]) begin
+        pool[r] = 1'b0;
+        return r;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic drive_dispatch(int flushing, bit first_cycle);
+    bundle_t b;
+    int      t;
+    int      need;
+    int      new_count;
+    bit      have;
+
+    rob_bus.valid = 1'b0;
+    rob_bus.thread = '0;
+    rob_bus.lane_valid = '0;
+    rob_bus.entry = '0;
+    rob_bus.new_row_valid = '0;
+    rob_bus.new_row = '0;
+
+    have = 1'b0;
+    if (directed_q.size() != 0) begin
+      b = directed_q[0];
+      t = b.thread;
+      need = rows_needed(t, b.count);
+      if (flushing != t && pool_count() >= need && rows_q[t].size() + need <= cap_rows[t]) begin
+        void'(directed_q.pop_front());
+        have = 1'b1;
+      end
+    end else if (first_cycle || $urandom_range(99) < knob_dispatch) begin
+      t = $urandom_range(1);
+      if (!knob_enable[t]) t = 1 - t;
+      if (knob_enable[t]) begin
+        b = random_bundle(t);
+        // Shrink the bundle to what the rows allow
+        while (b.count > 0) begin
+          need = rows_needed(t, b.count);
+          if (pool_count() >= need && rows_q[t].size() + need <= cap_rows[t]) break;
+          b.count--;
+        end
+        have = b.count > 0;
+      end
+    end
+    if (!have) return;
+
+    // The model's own disp does not dispatch into a flush, except as a stray
+    if (flushing == t && $urandom_range(99) >= knob_stray) return;
+
+    rob_bus.valid = 1'b1;
+    rob_bus.thread = thread_t'(t);
+    new_count = 0;
+    for (int i = 0; i < b.count; i++) begin
+      Uop u = make_uop(t, b.fu[i], b.op[i], b.dst[i], b.exc[i], b.mp[i], b.rvc[i], b.latency[i]);
+      if (tail_col[t] == RobCols) begin
+        int r = take_row();
+        rob_bus.new_row_valid[new_count] = 1'b1;
+        rob_bus.new_row[new_count] = RobRowWidth'(r);
+        new_count++;
+        tail_col[t] = 0;
+        if (flushing == t) begin
+          if (!exp_row_release.exists(cyc + 1)) exp_row_release[cyc+1] = '0;
+          exp_row_release[cyc+1][r] = 1'b1;
+        end else begin
+          rows_q[t].push_back(r);
+        end
+      end
+      u.rob_id = {rows_last(t, flushing, rob_bus.new_row, new_count), RobColWidth'(tail_col[t])};
+      tail_col[t]++;
+      u.disp_cycle = cyc;
+      rob_bus.lane_valid[i] = 1'b1;
+      rob_bus.entry[i].rob_id = u.rob_id;
+      rob_bus.entry[i].age = u.age;
+      rob_bus.entry[i].pc = u.pc;
+      rob_bus.entry[i].rvc = u.rvc;
+      rob_bus.entry[i].fu = u.fu;
+      rob_bus.entry[i].op = u.op;
+      rob_bus.entry[i].dst = u.dst;
+      rob_bus.entry[i].dst_tag = u.dst_tag;
+      rob_bus.entry[i].prev_tag = '0;
+      rob_bus.entry[i].ckpt = '0;
+      rob_bus.entry[i].trace = 1'b0;
+      if (flushing != t) queue_q[t].push_back(u);
+    end
+    if (flushing == t) tail_col[t] = RobCols;
+  endtask
+
+  // Row of the tail: the last new row of this cycle, else the thread's last row
+  function automatic int rows_last(int t, int flushing, logic [1:0][RobRowWidth-1:0] new_row,
+                                   int new_count);
+    if (flushing == t) return int'(new_row[new_count-1]);
+    return rows_q[t][rows_q[t].size()-1];
+  endfunction
+
+  task automatic drive_completions(int flushing);
+    int lane = 0;
+    poison_t cancel;
+    cancel = ($urandom_range(99) < knob_cancel) ? poison_t'($urandom) : '0;
+    poison_bus.cancel = cancel;
+    poison_bus.clear = '0;
+    comp_valid = '0;
+    comp = '0;
+
+    // Strays of a squashed thread in its flush cycle are ignored
+    if (flushing >= 0 && $urandom_range(99) < knob_stray) begin
+      foreach (stray_q[i]) begin
+        if (lane < 2 && !stray_q[i].comp_sent) begin
+          comp_valid[lane] = 1'b1;
+          comp[lane].thread = stray_q[i].thread;
+          comp[lane].rob_id = stray_q[i].rob_id;
+          comp[lane].exception = 1'b1;
+          lane++;
+        end
+      end
+    end
+
+    // Interleave the threads so that both make progress
+    for (int i = 0; i < 256; i++) begin
+      for (int k = 0; k < NumThreads; k++) begin
+        Uop u;
+        if (i >= queue_q[k].size()) continue;
+        u = queue_q[k][i];
+        if (lane < NumCompLanes && !u.comp_sent && cyc >= u.comp_plan && cyc >= u.disp_cycle + 3
+            && $urandom_range(
+                99
+            ) < knob_complete) begin
+          comp_valid[lane] = 1'b1;
+          comp[lane].thread = u.thread;
+          comp[lane].rob_id = u.rob_id;
+          comp[lane].poison = u.poison;
+          comp[lane].exception = u.exc_plan;
+          comp[lane].cause = u.cause;
+          comp[lane].tval = u.tval;
+          lane++;
+          if ((u.poison & cancel) != '0) begin
+            // Dropped: the uop reissues and reports again without the bit
+            u.poison = '0;
+            u.comp_plan = cyc + 4;
+          end else if (k != flushing) begin
+            u.comp_sent = 1'b1;
+            u.done_vis = cyc + 2;
+            u.exc = u.exc_plan;
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic drive_resolutions(int flushing);
+    resolve_bus.valid = '0;
+    resolve_bus.res   = '0;
+    for (int k = 0; k < NumThreads; k++) begin
+      foreach (queue_q[k][i]) begin
+        Uop u = queue_q[k][i];
+        if (u.needs_res && !u.res_sent && cyc >= u.res_plan && cyc >= u.disp_cycle + 4
+            && $urandom_range(
+                99
+            ) < 60) begin
+          resolve_bus.valid[k] = 1'b1;
+          resolve_bus.res[k].rob_id = u.rob_id;
+          resolve_bus.res[k].age = u.age;
+          resolve_bus.res[k].mispredict = u.mp_plan;
+          resolve_bus.res[k].taken = u.mp_plan;
+          resolve_bus.res[k].target = u.target;
+          if (k != flushing) begin
+            u.res_sent = 1'b1;
+            u.res_vis  = cyc + 1;
+          end
+          break;
+        end
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Cycle loop
+  // ===========================================================================
+
+  bit run_traffic;
+
+  always @(posedge clk) cyc <= cyc + 1;
+
+  always @(negedge clk) begin
+    int flushing;
+    bit first_cycle;
+    bit pause_now[NumThreads];
+    if (cyc > Watchdog) begin
+      $display("FAIL tb_dsc_rob: watchdog after %0d cycles in %s", cyc, test_name);
+      errors++;
+      $finish;
+    end
+    flushing = -1;
+    if (rst_n && exp_flush.exists(cyc)) flushing = exp_flush[cyc].thread;
+    check_outputs();
+
+    // Reset requests take effect here, so that the model and the unit agree
+    first_cycle = (reset_cycles == 0) && !rst_n;
+    rst_n = (reset_cycles == 0);
+    if (reset_cycles > 0) reset_cycles--;
+    if (!rst_n) flushing = -1;
+    for (int t = 0; t < NumThreads; t++) begin
+      pause_now[t] = ($urandom_range(99) < knob_pause);
+      walk_bus.pause[t] = pause_now[t];
+    end
+    if (rst_n) model_commit(pause_now, flushing);
+    stray_q.delete();
+    if (flushing >= 0) model_flush(flushing);
+
+    if (run_traffic && rst_n) begin
+      drive_dispatch(flushing, first_cycle);
+      if (first_cycle && rob_bus.valid) seen_first_dispatch++;
+      drive_completions(flushing);
+      drive_resolutions(flushing);
+    end else begin
+      rob_bus.valid = 1'b0;
+      rob_bus.lane_valid = '0;
+      rob_bus.new_row_valid = '0;
+      comp_valid = '0;
+      resolve_bus.valid = '0;
+      poison_bus.cancel = '0;
+    end
+    if (!rst_n) reset_model();
+  end
+
+  // ===========================================================================
+  // Sequences
+  // ===========================================================================
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic drain();
+    int guard = 0;
+    run_traffic   = 1'b1;
+    knob_dispatch = 0;
+    while ((queue_q[0].size() != 0 || queue_q[1].size() != 0 || pending[0] || pending[1]
+            || directed_q.size() != 0 || exp_flush.size() != 0) && guard < 4000) begin
+      @(posedge clk);
+      guard++;
+    end
+    wait_cycles(6);
+    if (guard >= 4000) fail("drain did not finish");
+  endtask
+
+  task automatic set_defaults();
+    knob_dispatch   = 60;
+    knob_complete   = 50;
+    knob_exception  = 4;
+    knob_mispredict = 6;
+    knob_serial     = 8;
+    knob_cancel     = 5;
+    knob_pause      = 0;
+    knob_stray      = 0;
+    knob_min_lat    = 3;
+    cap_rows[0]     = RobRows;
+    cap_rows[1]     = RobRows;
+    knob_enable[0]  = 1'b1;
+    knob_enable[1]  = 1'b1;
+  endtask
+
+  function automatic bundle_t alu_bundle(int t, int count);
+    bundle_t b;
+    b.thread = thread_t'(t);
+    b.count  = count;
+    for (int i = 0; i < BundleWidth; i++) begin
+      b.fu[i] = FuAlu;
+      b.op[i] = '0;
+      b.dst[i] = '{valid: 1'b1, areg: '{fp: 1'b0, num: 5'(i + 1)}};
+      b.exc[i] = 1'b0;
+      b.mp[i] = 1'b0;
+      b.rvc[i] = 1'b0;
+      b.latency[i] = 3;
+    end
+    return b;
+  endfunction
+
+  // Reset with traffic flowing, then a dispatch in the first cycle after
+  task automatic reset_mid_traffic();
+    reset_cycles = 3;
+    wait_cycles(4);
+  endtask
+
+  task automatic test_random(string name, int cycles);
+    test_name   = name;
+    run_traffic = 1'b1;
+    wait_cycles(cycles);
+    drain();
+  endtask
+
+  task automatic test_trap_positions();
+    test_name = "trap at every group position";
+    set_defaults();
+    knob_cancel   = 0;
+    knob_complete = 100;
+    for (int pos = 0; pos < CommitWidth; pos++) begin
+      for (int t = 0; t < NumThreads; t++) begin
+        bundle_t b = alu_bundle(t, BundleWidth);
+        b.exc[pos] = 1'b1;
+        for (int i = 0; i < BundleWidth; i++) b.latency[i] = 5;
+        drain();
+        directed_q.push_back(b);
+        drain();
+      end
+    end
+  endtask
+
+  task automatic test_bypass();
+    bundle_t b;
+    test_name = "release bypass inside a group";
+    set_defaults();
+    knob_cancel   = 0;
+    knob_complete = 100;
+    drain();
+    b = alu_bundle(0, BundleWidth);
+    b.dst[1].areg.num = 5'd1;
+    b.dst[3].areg.num = 5'd1;
+    b.fu[4] = FuFpu;
+    b.fu[5] = FuFpu;
+    b.dst[4].areg = '{fp: 1'b1, num: 5'd3};
+    b.dst[5].areg = '{fp: 1'b1, num: 5'd3};
+    for (int i = 0; i < BundleWidth; i++) b.latency[i] = 4;
+    directed_q.push_back(b);
+    drain();
+  endtask
+
+  task automatic test_serial();
+    bundle_t b;
+    test_name = "serializing uop flush";
+    set_defaults();
+    knob_cancel   = 0;
+    knob_complete = 100;
+    for (int variant = 0; variant < 4; variant++) begin
+      drain();
+      b = alu_bundle(variant % 2, BundleWidth);
+      b.fu[2] = (variant == 0) ? FuCsr : FuSys;
+      b.op[2] = (variant == 2) ? OpSysFenceI : (variant == 3) ? OpSysSfenceVma : OpSysFence;
+      b.rvc[2] = variant == 1;
+      directed_q.push_back(b);
+      directed_q.push_back(alu_bundle(variant % 2, 4));
+      drain();
+    end
+  endtask
+
+  task automatic test_mispredict();
+    bundle_t b;
+    test_name = "mispredict recovery at the head";
+    set_defaults();
+    knob_cancel   = 0;
+    knob_complete = 100;
+    for (int pos = 0; pos < 3; pos++) begin
+      drain();
+      b = alu_bundle(pos % 2, BundleWidth);
+      b.fu[pos] = FuBr;
+      b.dst[pos].valid = 1'b0;
+      b.mp[pos] = 1'b1;
+      directed_q.push_back(b);
+      directed_q.push_back(alu_bundle(pos % 2, 5));
+      drain();
+    end
+  endtask
+
+  task automatic test_alternation();
+    test_name = "commit alternation";
+    set_defaults();
+    knob_cancel = 0;
+    knob_complete = 100;
+    knob_serial = 0;
+    knob_exception = 0;
+    knob_mispredict = 0;
+    drain();
+    seen_alternations = 0;
+    knob_complete = 0;
+    for (int k = 0; k < 20; k++) begin
+      directed_q.push_back(alu_bundle(0, BundleWidth));
+      directed_q.push_back(alu_bundle(1, BundleWidth));
+    end
+    wait_cycles(60);
+    knob_complete = 100;
+    drain();
+    if (seen_alternations < 10)
+      fail($sformatf("both threads ready only %0d times", seen_alternations));
+  endtask
+
+  task automatic test_full();
+    test_name = "full ROB with partial rows";
+    set_defaults();
+    knob_dispatch = 100;
+    knob_complete = 3;
+    knob_serial = 0;
+    knob_exception = 0;
+    knob_mispredict = 0;
+    run_traffic = 1'b1;
+    seen_full = 1'b0;
+    wait_cycles(100);
+    knob_complete = 30;
+    wait_cycles(400);
+    drain();
+    if (!seen_full) fail("ROB never full");
+  endtask
+
+  initial begin
+    errors = 0;
+    commits_total = 0;
+    serial_count = 0;
+    run_traffic = 1'b0;
+    test_name = "reset";
+    for (int t = 0; t < NumThreads; t++) begin
+      next_age[t] = age_t'($urandom);
+      next_pc[t]  = pc_t'(32'h8000_0000 + t * 32'h0100_0000);
+    end
+    set_defaults();
+    foreach (seen_trap_at[i]) seen_trap_at[i] = 1'b0;
+    reset_cycles = 4;
+    comp_valid = '0;
+    resolve_bus.valid = '0;
+    poison_bus.cancel = '0;
+    poison_bus.clear = '0;
+    walk_bus.start = 1'b0;
+    walk_bus.thread = '0;
+    walk_bus.last = '0;
+    walk_bus.pause = '0;
+    reset_model();
+    wait_cycles(6);
+
+    // Directed cases
+    test_trap_positions();
+    test_bypass();
+    test_serial();
+    test_mispredict();
+    test_alternation();
+    test_full();
+
+    // Random on fixed seeds, then resets in mid-traffic
+    set_defaults();
+    test_random("random", 3000);
+    set_defaults();
+    knob_cap_low();
+    test_random("random with caps and pause", 3000);
+    set_defaults();
+    knob_stray = 50;
+    knob_exception = 30;
+    knob_serial = 30;
+    test_random("random with flushes and strays", 3000);
+    set_defaults();
+    test_name   = "rst_n in mid-traffic";
+    run_traffic = 1'b1;
+    for (int k = 0; k < 5; k++) begin
+      wait_cycles(150 + 37 * k);
+      reset_mid_traffic();
+    end
+    drain();
+
+    // Observations
+    for (int i = 0; i < CommitWidth; i++) begin
+      if (!seen_trap_at[i]) fail($sformatf("no trap seen at group position %0d", i));
+    end
+    if (!seen_bypass) fail("release bypass not exercised");
+    if (!seen_serial_flush || !seen_serial_rvc) fail("serializing flush not exercised");
+    if (!seen_mispredict_flush) fail("mispredict flush not exercised");
+    if (!seen_invalidate) fail("invalidate not exercised");
+    if (seen_first_dispatch < 5) fail("dispatch in the first cycle after reset not exercised");
+
+    if (errors == 0) $display("PASS tb_dsc_rob (%0d cycles, %0d commits)", cyc, commits_total);
+    else $display("FAIL tb_dsc_rob: %0d errors, first in the log above", errors);
+    $finish;
+  end
+
+  task automatic knob_cap_low();
+    cap_rows[0] = 6;
+    cap_rows[1] = 12;
+    knob_pause  = 10;
+  endtask
+
+  final begin
+    if (errors != 0) $fatal(1);
+  end
+
+endmodule
