@@ -1,0 +1,698 @@
+// =============================================================================
+// neighborhood.cpp : options, cycle loop, resets, APB and results
+// =============================================================================
+
+#include "neighborhood.h"
+
+#include <cinttypes>
+#include <cmath>
+#include <cstdarg>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <stdexcept>
+
+#include "dsc_regs.h"
+
+namespace dsc {
+
+// ---------------------------------------------------------------------------
+// Command line
+// ---------------------------------------------------------------------------
+
+const char *usage_text() {
+  return "usage: Vdsc_top --t0 ELF [--t1 ELF] [options]\n"
+         "  --spike              compare every committed register write with spike --log-commits\n"
+         "  --spike-binary PATH  simulator to run (default spike)\n"
+         "  --seed N             random seed (default 1)\n"
+         "  --mispredict P       wrong-path rate per conditional branch and indirect jump\n"
+         "  --l1miss P           load miss rate\n"
+         "  --stall P            random harness timing: bubbles and late reports\n"
+         "  --decode-only        never request traces, deliver every block by the decode port\n"
+         "  --trace-off          clear the trace-path enable, so every request must miss\n"
+         "  --branchy            hold resolutions back, so that checkpoints run out\n"
+         "  --max-cycles N       end the run as a failure after N cycles\n"
+         "  --watchdog N         cycles without a commit that count as a hang (default 20000)\n"
+         "  --reset-at N         assert rst_n alone at cycle N, in mid-traffic\n"
+         "  --preset-at N        assert presetn alone at cycle N, in mid-traffic\n"
+         "  --reset-cycles N     length of each mid-run reset (default 4)\n"
+         "  --decode-delay N     cycles from a miss to the first decode group (default 2)\n"
+         "  --measure-from N     clear the counters at cycle N\n"
+         "  --measure-cycles N   freeze the counters N cycles later\n"
+         "  --rob-cap0 N         ROB cap of thread 0 in rows, written at the start\n"
+         "  --sched-cap0 N       scheduler cap of thread 0 in entries, written at the start\n"
+         "  --expect-rename-rate X     fail below X uops renamed per cycle\n"
+         "  --expect-map-reads X       fail above X map reads per trace uop\n"
+         "  --expect-repair-latency X  fail above X cycles per repair, or without repairs\n"
+         "  --quiet              print only failures and the summary\n";
+}
+
+bool parse_options(int argc, char **argv, Options &o, std::string &message) {
+  for (int i = 1; i < argc; i++) {
+    std::string a = argv[i];
+    if (a.rfind("+verilator", 0) == 0) continue;
+    auto value = [&](const char *name) -> const char * {
+      if (i + 1 >= argc) throw std::runtime_error(std::string(name) + " needs a value");
+      return argv[++i];
+    };
+    try {
+      if (a == "--t0") o.elf[0] = value("--t0");
+      else if (a == "--t1") o.elf[1] = value("--t1");
+      else if (a == "--spike") o.spike = true;
+      else if (a == "--spike-binary") o.spike_binary = value("--spike-binary");
+      else if (a == "--seed") o.seed = std::stoull(value("--seed"));
+      else if (a == "--mispredict") o.mispredict = std::stod(value("--mispredict"));
+      else if (a == "--l1miss") o.l1miss = std::stod(value("--l1miss"));
+      else if (a == "--stall") o.stall = std::stod(value("--stall"));
+      else if (a == "--decode-only") o.decode_only = true;
+      else if (a == "--trace-off") o.trace_off = true;
+      else if (a == "--branchy") o.branchy = true;
+      else if (a == "--max-cycles") o.max_cycles = std::stoull(value("--max-cycles"));
+      else if (a == "--watchdog") o.watchdog = std::stoull(value("--watchdog"));
+      else if (a == "--reset-at") o.reset_at = std::stoull(value("--reset-at"));
+      else if (a == "--preset-at") o.preset_at = std::stoull(value("--preset-at"));
+      else if (a == "--reset-cycles") o.reset_cycles = std::stoul(value("--reset-cycles"));
+      else if (a == "--decode-delay") o.decode_delay = std::stoul(value("--decode-delay"));
+      else if (a == "--measure-from") o.measure_from = std::stoull(value("--measure-from"));
+      else if (a == "--measure-cycles") o.measure_cycles = std::stoull(value("--measure-cycles"));
+      else if (a == "--rob-cap0") o.rob_cap0 = std::stoul(value("--rob-cap0"));
+      else if (a == "--sched-cap0") o.sched_cap0 = std::stoul(value("--sched-cap0"));
+      else if (a == "--expect-rename-rate") o.expect_rename_rate = std::stod(value("--expect-rename-rate"));
+      else if (a == "--expect-map-reads") o.expect_map_reads = std::stod(value("--expect-map-reads"));
+      else if (a == "--expect-repair-latency") o.expect_repair_latency = std::stod(value("--expect-repair-latency"));
+      else if (a == "--quiet") o.quiet = true;
+      else {
+        message = "unknown option " + a;
+        return false;
+      }
+    } catch (const std::exception &e) {
+      message = std::string("bad value for ") + a + ": " + e.what();
+      return false;
+    }
+  }
+  if (o.elf[0].empty() && o.elf[1].empty()) {
+    message = "no program given";
+    return false;
+  }
+  auto rate = [](double p) { return p >= 0.0 && p <= 1.0; };
+  if (!rate(o.mispredict) || !rate(o.l1miss) || !rate(o.stall)) {
+    message = "rates lie between 0 and 1";
+    return false;
+  }
+  if (o.reset_cycles == 0) o.reset_cycles = 1;
+  if (o.decode_delay == 0) o.decode_delay = 1;
+  return true;
+}
+
+// ---------------------------------------------------------------------------
+// Construction
+// ---------------------------------------------------------------------------
+
+Neighborhood::Neighborhood(Engine &engine, const Options &options)
+    : engine_(engine), options_(options), random_(options.seed) {
+  trace_ports_ = engine.has_trace_ports();
+  use_traces_ = trace_ports_ && !options.decode_only;
+  tag_owner_.fill(0);
+  mapped_count_.fill(0);
+}
+
+Neighborhood::Check &Neighborhood::check(const std::string &name) {
+  for (Check &c : checks_) {
+    if (c.name == name) return c;
+  }
+  checks_.push_back(Check{name, false});
+  return checks_.back();
+}
+
+void Neighborhood::fail(int thread, const char *format, ...) {
+  char text[1024];
+  va_list args;
+  va_start(args, format);
+  std::vsnprintf(text, sizeof(text), format, args);
+  va_end(args);
+  if (thread >= 0 && threads_[thread].active) {
+    check("thread " + std::to_string(thread) + " " + threads_[thread].name).failed = true;
+  } else {
+    check("port rules").failed = true;
+  }
+  errors_++;
+  if (errors_ <= options_.max_errors) {
+    std::printf("ERROR cycle %" PRIu64 ": %s%s%s\n", cycle_, thread >= 0 ? "thread " : "",
+                thread >= 0 ? (std::to_string(thread) + ": ").c_str() : "", text);
+  } else if (errors_ == options_.max_errors + 1) {
+    std::printf("ERROR further errors are not printed\n");
+  }
+  if (errors_ >= 5 * options_.max_errors) {
+    stop_ = true;
+    stop_reason_ = "too many errors";
+  }
+}
+
+void Neighborhood::note(const char *format, ...) {
+  if (options_.quiet) return;
+  va_list args;
+  va_start(args, format);
+  std::vprintf(format, args);
+  va_end(args);
+}
+
+std::string Neighborhood::uop_text(const DynPtr &u) const {
+  if (!u) return "(none)";
+  char text[256];
+  std::snprintf(text, sizeof(text), "#%" PRIu64 " pc %010" PRIx64 " %s%s age %s%u", u->position,
+                u->path.uop.pc, describe(u->path.uop).c_str(), u->path.correct ? "" : " (wrong path)",
+                u->age_known ? "" : "~", u->age);
+  return text;
+}
+
+bool Neighborhood::all_done() const {
+  for (const ThreadState &t : threads_) {
+    if (t.active && !t.done) return false;
+  }
+  return true;
+}
+
+// ---------------------------------------------------------------------------
+// Cycle loop
+// ---------------------------------------------------------------------------
+
+void Neighborhood::cycle() {
+  PinsIn in;
+  drive(in);
+  engine_.drive(in);
+  PinsOut out;
+  engine_.sample(out);
+  observe(in, out);
+  engine_.clock_edge();
+  cycle_++;
+}
+
+void Neighborhood::drive(PinsIn &in) {
+  in.rst_n = rst_n_;
+  in.presetn = presetn_;
+  drive_apb(in);
+  if (!rst_n_ || stop_) return;
+  drive_cluster(in);
+  if (front_end_enabled_) drive_front_end(in);
+}
+
+void Neighborhood::observe(const PinsIn &in, const PinsOut &out) {
+  observe_apb(out);
+  if (!presetn_ && (out.pready || out.prdata != 0 || out.pslverr)) {
+    fail(-1, "APB outputs not idle while presetn is low (pready %d prdata %08x pslverr %d)", out.pready,
+         out.prdata, out.pslverr);
+  }
+  if (!rst_n_) {
+    check_reset_outputs(out);
+    return;
+  }
+  if (stop_) return;
+
+  if (expect_taken_after_reset_) {
+    expect_taken_after_reset_ = false;
+    Check &c = check("first access after rst_n");
+    bool readies = true;
+    for (int k = 0; k < NumThreads; k++) {
+      readies &= out.dec_ready[k];
+      if (trace_ports_) readies &= out.treq_ready[k];
+    }
+    if (!readies) {
+      c.failed = true;
+      fail(-1, "request and decode readies not all high in the first cycle after rst_n");
+    }
+    if (!presented_request_ && !presented_group_) {
+      c.failed = true;
+      fail(-1, "the harness had no transfer to present in the first cycle after rst_n");
+    }
+  }
+
+  // Order inside a cycle: issues read the register file before this cycle's
+  // broadcasts land, commits precede the trap and the flushes they cause.
+  for (int p = 0; p < NumIssuePorts; p++) {
+    if (out.iss_valid[p]) issue(out.iss[p], p);
+  }
+  apply_prf_writes();
+  observe_poison(out.poison_clear, out.poison_cancel, in);
+  observe_front_end(in, out);
+  observe_fill(out);
+  observe_lsq(out);
+  observe_commit(out);
+  observe_trap_and_flush(in, out);
+
+  for (ThreadState &t : threads_) {
+    if (!t.active || t.done || !front_end_enabled_ || stop_) continue;
+    if (cycle_ - t.last_commit_cycle > options_.watchdog) {
+      fail(t.thread, "no commit for %" PRIu64 " cycles (hang), %zu uops in flight, oldest %s, %zu blocks (first %d), "
+                     "treq_ready %d dec_ready %d",
+           options_.watchdog, t.flight.size(), t.flight.empty() ? "(none)" : uop_text(t.flight.front()).c_str(),
+           t.blocks.size(), t.blocks.empty() ? -1 : static_cast<int>(t.blocks.front().state),
+           trace_ports_ ? out.treq_ready[t.thread] : -1, out.dec_ready[t.thread]);
+      stop_ = true;
+      stop_reason_ = "watchdog";
+    }
+  }
+}
+
+// ---------------------------------------------------------------------------
+// Resets
+// ---------------------------------------------------------------------------
+
+void Neighborhood::check_reset_outputs(const PinsOut &out) {
+  Check &c = check("outputs during rst_n");
+  bool bad = false;
+  for (int k = 0; k < NumThreads; k++) {
+    bad |= out.dec_ready[k] || !out.flush_valid[k] || !out.flush_all[k];
+    if (trace_ports_) bad |= out.treq_ready[k];
+  }
+  for (bool v : out.iss_valid) bad |= v;
+  for (bool v : out.commit_valid) bad |= v;
+  for (bool v : out.lsq_alloc_valid) bad |= v;
+  bad |= out.trap_valid || out.tresp_valid || out.fill_valid || out.poison_clear || out.poison_cancel;
+  if (bad && !c.failed) {
+    c.failed = true;
+    fail(-1, "while rst_n is low every ready and valid must be low and both threads must show a full flush");
+  }
+}
+
+void Neighborhood::reset_neighborhood() {
+  for (ThreadState &t : threads_) {
+    if (t.active) squash_all(t);
+    t.loads_out = 0;
+    t.stores_out = 0;
+    t.load_returns.clear();
+    t.store_returns.clear();
+    t.lsq_entries.clear();
+    t.expect_full_flush = false;
+    t.last_mispredict.reset();
+    t.last_mispredict_cycle = UINT64_MAX;
+    t.last_commit_cycle = cycle_;
+    if (t.active) restart_thread(t);
+
+    // The engine's maps restart from the reset mapping, so the register file
+    // takes the committed values under those tags.
+    unsigned int_base = t.thread * IntTagsPerThread;
+    unsigned fp_base = t.thread * FpTagsPerThread;
+    for (unsigned r = 1; r < 32; r++) {
+      t.arch_map[r - 1] = Ptag{false, int_base + r - 1};
+      prf_[int_base + r - 1] = t.arch_x[r];
+    }
+    for (unsigned r = 0; r < 32; r++) {
+      t.arch_map[31 + r] = Ptag{true, fp_base + r};
+      prf_[NumIntTags + fp_base + r] = t.arch_f[r];
+    }
+  }
+  prf_written_.fill(0);
+  tag_owner_.fill(0);
+  mapped_count_.fill(0);
+  for (ThreadState &t : threads_) {
+    for (const Ptag &tag : t.arch_map) mapped_count_[tag.index()]++;
+  }
+  prf_writes_.clear();
+  for (auto &lane : fixed_lane_) lane.clear();
+  for (auto &lane : load_outcome_) lane.clear();
+  late_wakes_.clear();
+  late_completions_.clear();
+  lsq_completions_.clear();
+  for (auto &queue : resolutions_) queue.clear();
+  for (ExecPtr &e : executing_) e->live = false;
+  executing_.clear();
+  presented_resolution_.fill(nullptr);
+  presented_completions_.clear();
+  request_pending_ = false;
+}
+
+// ---------------------------------------------------------------------------
+// APB
+// ---------------------------------------------------------------------------
+
+void Neighborhood::drive_apb(PinsIn &in) {
+  apb_access_ = false;
+  if (apb_queue_.empty()) return;
+  ApbOp *op = apb_queue_.front();
+  in.psel = true;
+  in.pwrite = op->write;
+  in.paddr = op->address;
+  in.pwdata = op->data;
+  if (!op->started) {
+    op->started = true;
+    in.penable = false;
+  } else {
+    in.penable = true;
+    apb_access_ = true;
+  }
+}
+
+void Neighborhood::observe_apb(const PinsOut &out) {
+  if (!apb_access_ || apb_queue_.empty()) return;
+  if (!out.pready) return;
+  ApbOp *op = apb_queue_.front();
+  op->done = true;
+  op->read = out.prdata;
+  op->error = out.pslverr;
+  apb_queue_.pop_front();
+}
+
+uint32_t Neighborhood::apb_read(uint32_t address, bool *error) {
+  ApbOp op;
+  op.address = address;
+  apb_queue_.push_back(&op);
+  for (int i = 0; i < 32 && !op.done; i++) cycle();
+  if (!op.done) {
+    apb_queue_.erase(std::remove(apb_queue_.begin(), apb_queue_.end(), &op), apb_queue_.end());
+    check("APB registers").failed = true;
+    fail(-1, "APB read of %03x never completed (pready low)", address);
+    return 0;
+  }
+  if (error) *error = op.error;
+  return op.read;
+}
+
+void Neighborhood::apb_write(uint32_t address, uint32_t data) {
+  ApbOp op;
+  op.write = true;
+  op.address = address;
+  op.data = data;
+  apb_queue_.push_back(&op);
+  for (int i = 0; i < 32 && !op.done; i++) cycle();
+  if (!op.done) {
+    apb_queue_.erase(std::remove(apb_queue_.begin(), apb_queue_.end(), &op), apb_queue_.end());
+    check("APB registers").failed = true;
+    fail(-1, "APB write of %03x never completed (pready low)", address);
+  }
+}
+
+uint64_t Neighborhood::read_counter(unsigned thread, unsigned index) {
+  uint64_t low = apb_read(DSC_COUNT_LO(thread, index));
+  uint64_t high = apb_read(DSC_COUNT_HI(thread, index));
+  return (high << 32) | low;
+}
+
+// ---------------------------------------------------------------------------
+// Counters and targets
+// ---------------------------------------------------------------------------
+
+void Neighborhood::report_counters() {
+  for (unsigned t = 0; t < NumThreads; t++) {
+    for (unsigned k = 0; k < DSC_NUM_COUNTERS; k++) counters_[t][k] = read_counter(t, k);
+  }
+  auto sum = [&](unsigned k) { return counters_[0][k] + counters_[1][k]; };
+  auto ratio = [](uint64_t a, uint64_t b) { return b ? static_cast<double>(a) / static_cast<double>(b) : 0.0; };
+
+  uint64_t cycles = std::max(counters_[0][DSC_CNT_CYCLES], counters_[1][DSC_CNT_CYCLES]);
+  double rate = ratio(sum(DSC_CNT_RENAMED), cycles);
+  double hit_fraction = ratio(sum(DSC_CNT_HITS), sum(DSC_CNT_LOOKUPS));
+  double map_reads = ratio(sum(DSC_CNT_MAP_READS), sum(DSC_CNT_TRACE_RENAMED));
+  double comparators = ratio(sum(DSC_CNT_COMPARATORS), cycles);
+  double repair = ratio(sum(DSC_CNT_REPAIR_CYCLES), sum(DSC_CNT_REPAIRS));
+
+  std::printf("Counters (cycles %" PRIu64 ")\n", cycles);
+  std::printf("  %-34s %10s %10s\n", "counter", "thread 0", "thread 1");
+  static const char *const names[] = {"cycles",       "uops renamed", "trace uops renamed", "trace lookups",
+                                      "trace hits",   "map reads",    "comparators enabled", "replays",
+                                      "repairs",      "repair cycles", "walks",             "walk cycles",
+                                      "decode active", "commits"};
+  for (unsigned k = 0; k < DSC_NUM_COUNTERS; k++) {
+    std::printf("  %-34s %10" PRIu64 " %10" PRIu64 "\n", names[k], counters_[0][k], counters_[1][k]);
+  }
+  std::printf("Measured figures\n");
+  std::printf("  %-34s %10.3f   target >= 5.0 (trace-resident loops, no mispredicts or stalls)\n",
+              "uops renamed per cycle", rate);
+  std::printf("  %-34s %10.3f\n", "trace-cache hit fraction", hit_fraction);
+  std::printf("  %-34s %10.3f   target <= 0.7\n", "map reads per trace uop", map_reads);
+  std::printf("  %-34s %10.2f   of %u\n", "comparators enabled per cycle", comparators, DSC_NUM_COMPARATORS);
+  std::printf("  %-34s %9.1f%%   target < 40%% with the scheduler half full\n", "comparators enabled",
+              100.0 * comparators / DSC_NUM_COMPARATORS);
+  std::printf("  %-34s %10" PRIu64 "\n", "replays", sum(DSC_CNT_REPLAYS));
+  std::printf("  %-34s %10.3f   target <= 2 while a checkpoint is held\n", "repair latency per event", repair);
+  std::printf("  %-34s %10" PRIu64 " single, %" PRIu64 " in both threads at once (limit 3 cycles)\n",
+              "mispredict resolutions presented", single_repairs_, simultaneous_repairs_);
+  std::printf("  %-34s %10" PRIu64 " walks, %" PRIu64 " walk cycles\n", "walks", sum(DSC_CNT_WALKS),
+              sum(DSC_CNT_WALK_CYCLES));
+
+  // Targets asked for on the command line
+  if (options_.expect_rename_rate > 0.0) {
+    Check &c = check("target uops renamed per cycle");
+    if (rate < options_.expect_rename_rate) {
+      c.failed = true;
+      fail(-1, "renamed %.3f uops per cycle, target %.1f", rate, options_.expect_rename_rate);
+    }
+  }
+  if (options_.expect_map_reads > 0.0) {
+    Check &c = check("target map reads per trace uop");
+    if (sum(DSC_CNT_TRACE_RENAMED) == 0 || map_reads > options_.expect_map_reads) {
+      c.failed = true;
+      fail(-1, "%.3f map reads per trace uop over %" PRIu64 " trace uops, target %.1f", map_reads,
+           sum(DSC_CNT_TRACE_RENAMED), options_.expect_map_reads);
+    }
+  }
+  if (options_.expect_repair_latency > 0.0) {
+    Check &c = check("target repair latency");
+    uint64_t repairs = sum(DSC_CNT_REPAIRS);
+    double bound = options_.expect_repair_latency;
+    if (repairs && simultaneous_repairs_) {
+      // each event in both threads at once adds one stated cycle for its second thread
+      bound = (bound * static_cast<double>(repairs) + static_cast<double>(simultaneous_repairs_)) /
+              static_cast<double>(repairs);
+    }
+    if (repairs == 0 || repair > bound) {
+      c.failed = true;
+      fail(-1, "repair latency %.3f over %" PRIu64 " repairs, bound %.3f", repair, repairs, bound);
+    }
+  }
+
+  // Counters against what the ports showed, unless presetn cleared them mid-run
+  if (!presetn_pulsed_ && options_.measure_cycles == 0) {
+    Check &c = check("counters against the ports");
+    for (unsigned t = 0; t < NumThreads; t++) {
+      const ThreadState &s = threads_[t];
+      if (counters_[t][DSC_CNT_COMMITS] != s.commits) {
+        c.failed = true;
+        fail(-1, "thread %u CntCommits %" PRIu64 ", commit port showed %" PRIu64, t, counters_[t][DSC_CNT_COMMITS],
+             s.commits);
+      }
+      if (trace_ports_ && counters_[t][DSC_CNT_LOOKUPS] != s.lookups) {
+        c.failed = true;
+        fail(-1, "thread %u CntLookups %" PRIu64 ", requests taken %" PRIu64, t, counters_[t][DSC_CNT_LOOKUPS],
+             s.lookups);
+      }
+      if (trace_ports_ && counters_[t][DSC_CNT_HITS] != s.hits) {
+        c.failed = true;
+        fail(-1, "thread %u CntHits %" PRIu64 ", hit responses %" PRIu64, t, counters_[t][DSC_CNT_HITS], s.hits);
+      }
+      if (counters_[t][DSC_CNT_RENAMED] < s.commits) {
+        c.failed = true;
+        fail(-1, "thread %u CntRenamed %" PRIu64 " below its commits %" PRIu64, t, counters_[t][DSC_CNT_RENAMED],
+             s.commits);
+      }
+    }
+  }
+}
+
+// ---------------------------------------------------------------------------
+// Run
+// ---------------------------------------------------------------------------
+
+int Neighborhood::run() {
+  try {
+    load_programs();
+  } catch (const std::exception &e) {
+    std::printf("ERROR %s\n", e.what());
+    std::printf("0 passed, 1 failed\n");
+    return 1;
+  }
+
+  // Power-on reset of both domains
+  rst_n_ = false;
+  presetn_ = false;
+  reset_neighborhood();
+  for (unsigned i = 0; i < options_.reset_cycles + 1; i++) cycle();
+  rst_n_ = true;
+  presetn_ = true;
+
+  // Identification and setup, front end held
+  Check &regs = check("APB registers");
+  bool error = false;
+  uint32_t id = apb_read(DSC_REG_ID, &error);
+  if (id != DSC_ID_VALUE || error) {
+    regs.failed = true;
+    fail(-1, "RegId reads %08x (error %d), expected %08x", id, error, DSC_ID_VALUE);
+  }
+  uint32_t config = apb_read(DSC_REG_CONFIG);
+  if ((config & DSC_CONFIG_TRACE) != (trace_ports_ ? DSC_CONFIG_TRACE : 0u)) {
+    regs.failed = true;
+    fail(-1, "RegConfig reads %08x, trace bit does not match the build", config);
+  }
+  uint32_t ctrl = apb_read(DSC_REG_CTRL);
+  uint32_t ctrl_reset = trace_ports_ ? DSC_CTRL_RESET : (DSC_CTRL_RESET & ~DSC_CTRL_TRACE_EN);
+  if (ctrl != ctrl_reset) {
+    regs.failed = true;
+    fail(-1, "RegCtrl reads %08x after reset, expected %08x", ctrl, ctrl_reset);
+  }
+  apb_read(0x008, &error);
+  if (!error) {
+    regs.failed = true;
+    fail(-1, "read of unmapped offset 0x008 gave no pslverr");
+  }
+  apb_write(DSC_REG_DECODE_HYST, 9);
+  if (apb_read(DSC_REG_DECODE_HYST) != 9) {
+    regs.failed = true;
+    fail(-1, "RegDecodeHyst does not keep a written 9");
+  }
+  if (options_.decode_only || options_.trace_off) {
+    apb_write(DSC_REG_CTRL, DSC_CTRL_RESET & ~DSC_CTRL_TRACE_EN);
+  }
+  if (options_.rob_cap0) apb_write(DSC_REG_ROB_CAP0, options_.rob_cap0);
+  if (options_.sched_cap0) apb_write(DSC_REG_SCHED_CAP0, options_.sched_cap0);
+  apb_write(DSC_REG_COUNT_CTRL, DSC_COUNT_CTRL_CLEAR);
+  for (ThreadState &t : threads_) t.last_commit_cycle = cycle_;
+  front_end_enabled_ = true;
+  uint64_t start = cycle_;
+  note("Run starts at cycle %" PRIu64 "\n", start);
+
+  ApbOp preset_probe;
+  uint64_t preset_probe_release = 0;
+  uint64_t reset_end = 0;
+  uint64_t preset_end = 0;
+  ApbOp measure_clear;
+  ApbOp measure_freeze;
+
+  while (!stop_ && !all_done()) {
+    uint64_t run_cycle = cycle_ - start;
+    if (run_cycle >= options_.max_cycles) {
+      stop_ = true;
+      stop_reason_ = "cycle limit";
+      fail(-1, "cycle limit of %" PRIu64 " reached", options_.max_cycles);
+      break;
+    }
+
+    // rst_n alone in mid-traffic
+    if (options_.reset_at && run_cycle == options_.reset_at) {
+      note("rst_n asserted at cycle %" PRIu64 "\n", cycle_);
+      rst_n_ = false;
+      rst_pulsed_ = true;
+      reset_end = cycle_ + options_.reset_cycles;
+      reset_neighborhood();
+      check("rst_n alone in mid-traffic");
+    }
+    if (!rst_n_ && reset_end && cycle_ == reset_end) {
+      rst_n_ = true;
+      reset_end = 0;
+      reset_neighborhood();
+      expect_taken_after_reset_ = true;
+      check("first access after rst_n");
+    }
+
+    // presetn alone in mid-traffic, with an access waiting across its end
+    if (options_.preset_at && run_cycle == options_.preset_at) {
+      note("presetn asserted at cycle %" PRIu64 "\n", cycle_);
+      presetn_ = false;
+      presetn_pulsed_ = true;
+      preset_end = cycle_ + options_.reset_cycles;
+      preset_probe.address = DSC_REG_DECODE_HYST;
+      apb_queue_.push_back(&preset_probe);
+      check("presetn alone in mid-traffic");
+    }
+    if (!presetn_ && preset_end && cycle_ == preset_end) {
+      presetn_ = true;
+      preset_end = 0;
+      preset_probe_release = cycle_;
+    }
+    if (preset_probe_release && preset_probe.done) {
+      Check &c = check("first access after presetn");
+      if (preset_probe.read != DSC_DECODE_HYST_RESET) {
+        c.failed = true;
+        fail(-1, "read waiting across presetn returned %u, expected the reset value %u", preset_probe.read,
+             DSC_DECODE_HYST_RESET);
+      }
+      preset_probe_release = 0;
+    }
+
+    // measurement window
+    if (options_.measure_cycles && run_cycle == options_.measure_from) {
+      measure_clear.write = true;
+      measure_clear.address = DSC_REG_COUNT_CTRL;
+      measure_clear.data = DSC_COUNT_CTRL_CLEAR;
+      apb_queue_.push_back(&measure_clear);
+    }
+    if (options_.measure_cycles && run_cycle == options_.measure_from + options_.measure_cycles) {
+      measure_freeze.write = true;
+      measure_freeze.address = DSC_REG_COUNT_CTRL;
+      measure_freeze.data = DSC_COUNT_CTRL_FREEZE;
+      apb_queue_.push_back(&measure_freeze);
+    }
+
+    cycle();
+  }
+
+  // Let queued register accesses finish before the counters are read
+  for (int i = 0; i < 64 && !apb_queue_.empty(); i++) cycle();
+  if (!apb_queue_.empty()) {
+    fail(-1, "APB accesses still waiting at the end of the run");
+    apb_queue_.clear();
+  }
+  if (preset_probe_release) {
+    check("first access after presetn").failed = true;
+    fail(-1, "read waiting across presetn never completed");
+  }
+  if (options_.preset_at && !presetn_pulsed_) {
+    check("presetn alone in mid-traffic").failed = true;
+    fail(-1, "the run ended before presetn was asserted at cycle %" PRIu64, options_.preset_at);
+  }
+  if (options_.reset_at && !rst_pulsed_) {
+    check("rst_n alone in mid-traffic").failed = true;
+    fail(-1, "the run ended before rst_n was asserted at cycle %" PRIu64, options_.reset_at);
+  }
+
+  front_end_enabled_ = false;
+  uint64_t cycles = cycle_ - start;
+  if (!stop_ || stop_reason_ != "too many errors") report_counters();
+
+  // Thread results
+  std::printf("Run of %" PRIu64 " cycles%s%s\n", cycles, stop_ ? ", stopped by " : "",
+              stop_ ? stop_reason_.c_str() : "");
+  if (options_.l1miss > 0.0) {
+    std::printf("  --l1miss %.3f accepted: misses not yet enabled (load miss and replay not yet built)\n",
+                options_.l1miss);
+  }
+  for (ThreadState &t : threads_) {
+    if (!t.active) continue;
+    Check &c = check("thread " + std::to_string(t.thread) + " " + t.name);
+    if (!t.done) {
+      c.failed = true;
+      if (!stop_) fail(t.thread, "program did not finish");
+    } else if (t.exit_value != 1) {
+      c.failed = true;
+      std::printf("ERROR thread %u: %s exits with code %" PRIu64 "\n", t.thread, t.name.c_str(), t.exit_value >> 1);
+    }
+    if (options_.spike && t.done && t.spike_cursor != t.program->spike().records().size()) {
+      c.failed = true;
+      std::printf("ERROR thread %u: %zu of %zu simulator records committed\n", t.thread, t.spike_cursor,
+                  t.program->spike().records().size());
+    }
+    std::printf("  thread %u %-16s commits %8" PRIu64 "  uops delivered %8" PRIu64 "  lookups %7" PRIu64
+                "  hits %7" PRIu64 "  groups %7" PRIu64 "  wrong paths %6" PRIu64 "  traps %4" PRIu64 "\n",
+                t.thread, t.name.c_str(), t.commits, t.uops_delivered, t.lookups, t.hits, t.groups,
+                t.mispredicts_injected, t.traps);
+  }
+  std::printf("  reference model sees issued tags, committed maps and squashes; it cannot see the free lists,\n"
+              "  allocation before issue, or the release of squashed tags\n");
+
+  engine_.finish();
+  if (engine_.assertion_failures() > 0) {
+    check("design assertions").failed = true;
+    std::printf("ERROR %d assertion failures in the design\n", engine_.assertion_failures());
+  } else {
+    check("design assertions");
+  }
+
+  unsigned passed = 0;
+  unsigned failed = 0;
+  for (const Check &c : checks_) {
+    std::printf("%s %s\n", c.failed ? "FAIL" : "PASS", c.name.c_str());
+    (c.failed ? failed : passed)++;
+  }
+  std::printf("%u passed, %u failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
+
+}  // namespace dsc

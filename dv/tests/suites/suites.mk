@@ -1,0 +1,89 @@
+# =============================================================================
+# suites.mk : top-level suites of the engine in its neighborhood
+# =============================================================================
+
+TOP_RUN_DIR      := build/test/top_$(VARIANT)
+TOP_RUN          := ./$(TOP_BIN) --spike-binary $(SPIKE) --quiet --max-cycles 3000000
+TOP_RANDOM_INIT  := +verilator+rand+reset+2
+
+# $(call top_suite,NAME,ARGUMENTS,SEED)
+define top_suite
+.PHONY: top-$(1)
+top-$(1): top-locked-build
+	@mkdir -p $(TOP_RUN_DIR)
+	@$(TOP_RUN) $(2) $(TOP_RANDOM_INIT) +verilator+seed+$(3) > $(TOP_RUN_DIR)/$(1).log 2>&1; \
+	  status=$$$$?; grep -E '^(ERROR|FAIL)' $(TOP_RUN_DIR)/$(1).log | head -20; \
+	  tail -n 1 $(TOP_RUN_DIR)/$(1).log; exit $$$$status
+TOP_SUITES += top-$(1)
+endef
+
+P := prog
+TOP_SUITES :=
+
+# -----------------------------------------------------------------------------
+# Both builds
+# -----------------------------------------------------------------------------
+
+# directed programs, one per thread, against the simulator
+$(eval $(call top_suite,qsort-sha,--t0 $(P)/qsort.elf --t1 $(P)/sha.elf --spike --seed 7 --mispredict 0.06 --l1miss 0.10,7))
+$(eval $(call top_suite,trap-fencei,--t0 $(P)/trap.elf --t1 $(P)/fencei.elf --spike --seed 3 --mispredict 0.02,3))
+$(eval $(call top_suite,rvc-fp,--t0 $(P)/rvc.elf --t1 $(P)/fp.elf --spike --seed 4,4))
+$(eval $(call top_suite,branchy,--t0 $(P)/branchy.elf --t1 $(P)/loop9.elf --spike --seed 5 --branchy --mispredict 0.15,5))
+
+# fixed seeds: random timing, wrong-path rates, random initial state
+$(eval $(call top_suite,random-0,--t0 $(P)/sha.elf --t1 $(P)/qsort.elf --spike --seed 11 --mispredict 0 --stall 0.15,11))
+$(eval $(call top_suite,random-2,--t0 $(P)/qsort.elf --t1 $(P)/branchy.elf --spike --seed 12 --mispredict 0.02 --stall 0.25,12))
+$(eval $(call top_suite,random-6,--t0 $(P)/fp.elf --t1 $(P)/sha.elf --spike --seed 13 --mispredict 0.06 --stall 0.3,13))
+$(eval $(call top_suite,random-15,--t0 $(P)/trap.elf --t1 $(P)/rvc.elf --spike --seed 14 --mispredict 0.15 --stall 0.2,14))
+
+# each reset alone in mid-traffic, then an access in its first cycle
+$(eval $(call top_suite,reset-rst,--t0 $(P)/qsort.elf --t1 $(P)/sha.elf --spike --seed 21 --mispredict 0.06 --reset-at 4000,21))
+$(eval $(call top_suite,reset-preset,--t0 $(P)/sha.elf --t1 $(P)/qsort.elf --spike --seed 22 --mispredict 0.06 --preset-at 4000,22))
+
+# a thread held at a small cap must not stop the other (second review case 2)
+$(eval $(call top_suite,caps,--t0 $(P)/sha.elf --t1 $(P)/qsort.elf --spike --seed 23 --rob-cap0 2 --sched-cap0 6,23))
+
+# -----------------------------------------------------------------------------
+# Full build only
+# -----------------------------------------------------------------------------
+
+ifeq ($(VARIANT),smt2)
+$(eval $(call top_suite,decode-only,--t0 $(P)/qsort.elf --t1 $(P)/rvc.elf --spike --seed 31 --decode-only,31))
+$(eval $(call top_suite,trace-off,--t0 $(P)/sha.elf --t1 $(P)/loop13.elf --spike --seed 32 --trace-off,32))
+
+# hits alternating with misses behind a slow decoder (review finding 8)
+$(eval $(call top_suite,slow-decode,--t0 $(P)/branchy.elf --t1 $(P)/qsort.elf --spike --seed 33 --decode-delay 9 --mispredict 0.02,33))
+
+# rename rate and map reads on trace-resident loops, both threads (review finding 9)
+TOP_MEASURE := --seed 41 --mispredict 0 --measure-from 1500 --measure-cycles 2000 \
+               --expect-rename-rate 5.0 --expect-map-reads 0.7
+$(foreach body,5 9 13 16 24,$(eval $(call top_suite,rate-loop$(body),--t0 $(P)/loop$(body).elf --t1 $(P)/loop$(body).elf $(TOP_MEASURE),41)))
+
+# repair latency while a checkpoint is held, the other thread running
+$(eval $(call top_suite,repair,--t0 $(P)/loop13.elf --t1 $(P)/qsort.elf --spike --seed 42 --mispredict 0.06 --expect-repair-latency 2,42))
+endif
+
+# -----------------------------------------------------------------------------
+# Registration
+# -----------------------------------------------------------------------------
+
+# The harness checks itself against an in-order stand-in engine in any case.
+# The top-level suites need the design, so without dsc_top they fail as one.
+.PHONY: harness-ports harness-neighborhood top-level-missing
+harness-ports: top-locked-build
+	$(HARNESS_BUILD)/test_ports
+
+harness-neighborhood: top-locked-build $(HARNESS_BUILD)/test_neighborhood
+	$(HARNESS_BUILD)/test_neighborhood $(SPIKE) $(HARNESS_PROGS) > $(HARNESS_BUILD)/test_neighborhood.log 2>&1; \
+	  status=$$?; grep -E '^(PASS|FAIL) case' $(HARNESS_BUILD)/test_neighborhood.log; \
+	  tail -n 1 $(HARNESS_BUILD)/test_neighborhood.log; exit $$status
+
+top-level-missing:
+	@echo "dsc_top is not in $(TOP_FLIST), so the top-level suites cannot run"; exit 1
+
+TOP_TESTS += harness-ports harness-neighborhood
+ifneq ($(TOP_HAS_RTL),)
+  TOP_TESTS += $(TOP_SUITES)
+else
+  TOP_TESTS += top-level-missing
+endif
