@@ -4,3 +4,6 @@
 
 rob/dsc_rob_chk.sv
 pm/dsc_pm_chk.sv
+rename/dsc_free_chk.sv
+rename/dsc_rat_chk.sv
+rename/dsc_ckpt_chk.sv

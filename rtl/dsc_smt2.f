@@ -34,3 +34,8 @@ rob/dsc_rob_exc.sv
 rob/dsc_rob_map.sv
 rob/dsc_rob.sv
 pm/dsc_pm.sv
+rename/dsc_free_list.sv
+rename/dsc_free.sv
+rename/dsc_rat.sv
+rename/dsc_ckpt.sv
+rename/dsc_rename.sv

@@ -1,0 +1,911 @@
+// =============================================================================
+// tb_dsc_ckpt.sv : checkpoint allocation and freeing against a model
+// =============================================================================
+
+module tb_dsc_ckpt;
+  import dsc_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset and the unit
+  // ===========================================================================
+
+  localparam int WatchdogCycles = 100000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = ~clk;
+
+  dsc_bundle_if bundle ();
+  dsc_ckpt_if ckpt ();
+  dsc_head_if heads ();
+  dsc_resolve_if resolve ();
+  dsc_flush_if flush ();
+  dsc_walk_if walk ();
+  dsc_event_if events ();
+
+  dsc_ckpt dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .bundle (bundle),
+      .ckpt   (ckpt),
+      .heads  (heads),
+      .resolve(resolve),
+      .flush  (flush),
+      .walk   (walk),
+      .events (events)
+  );
+
+  assign walk.lane_valid = '0;
+  assign walk.lane       = '0;
+  assign walk.done       = 1'b0;
+
+  // Free entries per thread as the unit holds them
+  logic [NumThreads-1:0][4:0] free_count;
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_count
+    assign free_count[t] = 5'($countones(~dut.used_q[t]));
+  end
+
+  // ===========================================================================
+  // Random numbers and failures
+  // ===========================================================================
+
+  int unsigned rng_state;
+
+  function automatic int unsigned rnd();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return rng_state;
+  endfunction
+
+  function automatic int rnd_range(int low, int high);
+    return low + int'(rnd() % 32'(high - low + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return int'(rnd() % 100) < percent;
+  endfunction
+
+  string test_name = "dsc_ckpt";
+  int errors = 0;
+
+  function automatic void fail(string reason);
+    if (errors == 0) begin
+      $display("FAIL %s: %s", test_name, reason);
+    end
+    errors++;
+  endfunction
+
+  // ===========================================================================
+  // Work: trace lines and decode groups
+  // ===========================================================================
+
+  class work_item;
+    bit is_trace;
+    int count;
+    int position;
+    bundle_lane_t lanes[TraceSlots];
+  endclass
+
+  work_item work[NumThreads][$];
+  bit line_parity[NumThreads];
+
+  int branch_percent = 20;
+  int indirect_percent = 30;
+
+  function automatic bundle_lane_t plain_lane(fu_e fu);
+    bundle_lane_t lane;
+    lane = '0;
+    lane.valid = 1'b1;
+    lane.uop.fu = fu;
+    lane.uop.pc = pc_t'(rnd());
+    if (fu inside {FuAlu, FuJalr} && chance(80)) begin
+      lane.uop.dst = '{valid: 1'b1, areg: '{fp: 1'(chance(20)), num: 5'(rnd_range(1, 31))}};
+    end
+    return lane;
+  endfunction
+
+  function automatic work_item new_trace(int t);
+    work_item item;
+    int branches;
+    item = new();
+    item.is_trace = 1'b1;
+    item.count = rnd_range(1, TraceSlots);
+    item.position = 0;
+    branches = 0;
+    for (int i = 0; i < item.count; i++) begin
+      bundle_lane_t lane;
+      if (i == item.count - 1 && chance(indirect_percent)) begin
+        lane = plain_lane(FuJalr);
+        lane.exit_valid = 1'b1;
+        lane.exit = 2'd3;
+      end else if (branches < TraceMaxBranches && chance(branch_percent)) begin
+        lane = plain_lane(FuBr);
+        lane.exit_valid = 1'b1;
+        lane.exit = 2'(branches);
+        branches++;
+      end else begin
+        lane = plain_lane(FuAlu);
+        if (i == item.count - 1) begin
+          lane.exit_valid = 1'b1;
+          lane.exit = 2'd3;
+        end
+      end
+      lane.slot        = slot_idx_t'(i);
+      lane.line        = line_parity[t];
+      lane.trace_start = (i == 0);
+      lane.trace_end   = (i == item.count - 1);
+      lane.last_writer = '0;
+      item.lanes[i]    = lane;
+    end
+    line_parity[t] = !line_parity[t];
+    set_last_writers(item);
+    return item;
+  endfunction
+
+  // Bit k of a slot marks the last write of its register at or before exit k
+  function automatic void set_last_writers(work_item item);
+    int exit_position[TraceExits];
+    for (int k = 0; k < TraceExits; k++) begin
+      exit_position[k] = -1;
+    end
+    for (int i = 0; i < item.count; i++) begin
+      if (item.lanes[i].exit_valid) begin
+        exit_position[item.lanes[i].exit] = i;
+      end
+    end
+    for (int k = 0; k < TraceExits; k++) begin
+      for (int i = 0; i <= exit_position[k]; i++) begin
+        bit last;
+        last = is_renamed(item.lanes[i].uop.dst);
+        for (int j = i + 1; j <= exit_position[k]; j++) begin
+          if (is_renamed(
+                  item.lanes[j].uop.dst
+              ) && item.lanes[j].uop.dst.areg == item.lanes[i].uop.dst.areg) begin
+            last = 1'b0;
+          end
+        end
+        item.lanes[i].last_writer[k] = last;
+      end
+    end
+  endfunction
+
+  function automatic work_item new_group();
+    work_item item;
+    item = new();
+    item.is_trace = 1'b0;
+    item.count = rnd_range(1, DecodeWidth);
+    item.position = 0;
+    for (int i = 0; i < item.count; i++) begin
+      item.lanes[i] = plain_lane(FuAlu);
+    end
+    if (chance(60)) begin
+      int pick;
+      pick = rnd_range(0, 2);
+      item.lanes[item.count-1] = plain_lane(pick == 0 ? FuBr : pick == 1 ? FuJalr : FuJal);
+    end
+    return item;
+  endfunction
+
+  // ===========================================================================
+  // Model
+  // ===========================================================================
+
+  // A checkpoint as the model sees it; its id is learnt from the first
+  // covered lane that carries it
+  class ckpt_obj;
+    bit open;
+    bit [TraceExits-1:0] pending;
+    int id = -1;
+    bit trace;
+    map_t snap;
+    heads_t heads;
+    bit slot_valid[TraceSlots];
+    areg_t slot_areg[TraceSlots];
+    ptag_t slot_tag[TraceSlots];
+    bit [TraceExits-1:0] slot_last_writer[TraceSlots];
+    int exit_slot[TraceExits];
+  endclass
+
+  // Outstanding branch with the checkpoint it names
+  class res_item;
+    bit mispredict;
+    ckpt_ref_t ref_;
+    ckpt_obj obj;
+  endclass
+
+  ckpt_obj live[NumThreads][$];
+  ckpt_obj by_id[NumThreads][CkptsPerThread];
+  ckpt_obj line_ref[NumThreads][2];
+
+  res_item res_pool[NumThreads][$];
+
+  // Repair in its second cycle
+  bit repair_second[NumThreads];
+  ckpt_obj repair_obj[NumThreads];
+  int repair_exit[NumThreads];
+
+  function automatic void model_reset();
+    for (int t = 0; t < NumThreads; t++) begin
+      model_flush(t);
+      work[t].delete();
+      line_parity[t] = 1'b0;
+    end
+  endfunction
+
+  function automatic void model_flush(int t);
+    live[t].delete();
+    for (int c = 0; c < CkptsPerThread; c++) begin
+      by_id[t][c] = null;
+    end
+    line_ref[t][0] = null;
+    line_ref[t][1] = null;
+    res_pool[t].delete();
+    work[t].delete();
+    repair_second[t] = 1'b0;
+    repair_obj[t] = null;
+  endfunction
+
+  function automatic int position(int t, ckpt_obj obj);
+    foreach (live[t][i]) begin
+      if (live[t][i] == obj) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // A checkpoint taken after the repaired one, or a later exit of it
+  function automatic bit squashed_by_repair(int t, ckpt_obj obj, int exit);
+    if (!repair_second[t] || obj == null) begin
+      return 1'b0;
+    end
+    if (obj == repair_obj[t]) begin
+      return exit > repair_exit[t];
+    end
+    return position(t, obj) > position(t, repair_obj[t]);
+  endfunction
+
+  function automatic logic [7:0] advance(logic [7:0] ptr, int step, int share);
+    return 8'((int'(ptr) + step) % share);
+  endfunction
+
+  function automatic int model_free(int t);
+    return CkptsPerThread - live[t].size();
+  endfunction
+
+  function automatic void release_obj(int t, ckpt_obj obj);
+    foreach (live[t][i]) begin
+      if (live[t][i] == obj) begin
+        live[t].delete(i);
+        break;
+      end
+    end
+    if (obj.id >= 0 && by_id[t][obj.id] == obj) begin
+      by_id[t][obj.id] = null;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Cycle
+  // ===========================================================================
+
+  int cycle = 0;
+  bit running = 1'b0;
+  int reset_left = 0;
+  bit after_reset = 1'b0;
+  bit in_reset;
+
+  int idle_percent = 15;
+  int resolve_percent = 40;
+  int mispredict_percent = 0;
+  int flush_per_mille = 0;
+  bit thread_enable[NumThreads] = '{1'b1, 1'b1};
+  bit finish_lines = 1'b0;
+
+  int bundle_thread;
+  int lane_count;
+  bit flush_thread[NumThreads];
+  res_item res_sent[NumThreads];
+  bit res_valid[NumThreads];
+
+  longint taken = 0;
+  longint refused = 0;
+  longint resolved = 0;
+  longint out_of_order = 0;
+  longint repairs = 0;
+
+  function automatic void drive_idle();
+    bundle.valid    = 1'b0;
+    bundle.thread   = '0;
+    bundle.trace    = 1'b0;
+    bundle.ctx      = '0;
+    bundle.lane     = '0;
+    bundle.int_dsts = '0;
+    bundle.fp_dsts  = '0;
+    ckpt.snap       = {2{map_t'({NumArchRegs{9'(rnd())}})}};
+    ckpt.new_tag    = '0;
+    for (int t = 0; t < NumThreads; t++) begin
+      heads.head[t].int_ptr = 8'(rnd_range(0, IntPregsPerThr - 1));
+      heads.head[t].fp_ptr  = 8'(rnd_range(0, FpPregsPerThr - 1));
+    end
+    resolve.valid    = '0;
+    resolve.res      = '0;
+    flush.valid      = '0;
+    flush.all        = '0;
+    flush.age        = '0;
+    flush.invalidate = 1'b0;
+    flush.arch_map   = '0;
+  endfunction
+
+  function automatic void cycle_inputs();
+    drive_idle();
+    lane_count = 0;
+    for (int t = 0; t < NumThreads; t++) begin
+      flush_thread[t] = 1'b0;
+      res_valid[t]    = 1'b0;
+      while (thread_enable[t] && work[t].size() < 3) begin
+        work[t].push_back(chance(60) ? new_trace(t) : new_group());
+      end
+    end
+    if (in_reset) begin
+      bundle.valid   = 1'(rnd());
+      bundle.lane[0] = plain_lane(FuBr);
+      return;
+    end
+
+    // Full flush at random
+    for (int t = 0; t < NumThreads; t++) begin
+      if (int'(rnd() % 1000) < flush_per_mille) begin
+        flush_thread[t] = 1'b1;
+        flush.valid[t]  = 1'b1;
+        flush.all[t]    = 1'b1;
+      end
+    end
+
+    // One bundle across at most one line boundary
+    bundle_thread = rnd_range(0, NumThreads - 1);
+    if (work[bundle_thread].size() == 0) begin
+      bundle_thread = 1 - bundle_thread;
+    end
+    if ((after_reset || !chance(idle_percent)) && work[bundle_thread].size() > 0) begin
+      work_item item;
+      bit crossed;
+      int index;
+      int position;
+      item = work[bundle_thread][0];
+      bundle.valid = 1'b1;
+      bundle.thread = thread_t'(bundle_thread);
+      bundle.trace = item.is_trace;
+      if (!item.is_trace) begin
+        for (int i = 0; i < item.count; i++) begin
+          bundle.lane[i] = item.lanes[i];
+        end
+        lane_count = item.count;
+      end else begin
+        crossed  = 1'b0;
+        index    = 0;
+        position = item.position;
+        while (lane_count < BundleWidth && index < work[bundle_thread].size() &&
+               work[bundle_thread][index].is_trace) begin
+          bundle.lane[lane_count] = work[bundle_thread][index].lanes[position];
+          lane_count++;
+          position++;
+          if (position == work[bundle_thread][index].count) begin
+            if (crossed) begin
+              break;
+            end
+            crossed = 1'b1;
+            index++;
+            position = 0;
+          end
+        end
+      end
+      for (int l = 0; l < lane_count; l++) begin
+        ckpt.new_tag[l] = '{
+            valid: is_renamed(bundle.lane[l].uop.dst),
+            tag: '{fp: bundle.lane[l].uop.dst.areg.fp, idx: preg_idx_t'(rnd())}
+        };
+        if (is_renamed(bundle.lane[l].uop.dst)) begin
+          if (bundle.lane[l].uop.dst.areg.fp) begin
+            bundle.fp_dsts++;
+          end else begin
+            bundle.int_dsts++;
+          end
+        end
+      end
+    end
+
+    // Resolutions in random order over the outstanding branches
+    for (int t = 0; t < NumThreads; t++) begin
+      if (!flush_thread[t] && res_pool[t].size() > 0 && chance(resolve_percent)) begin
+        int pick;
+        pick = rnd_range(0, res_pool[t].size() - 1);
+        if (pick != 0) begin
+          out_of_order++;
+        end
+        res_sent[t]  = res_pool[t][pick];
+        res_valid[t] = 1'b1;
+        res_pool[t].delete(pick);
+        resolve.valid[t]          = 1'b1;
+        resolve.res[t].ckpt       = res_sent[t].ref_;
+        resolve.res[t].mispredict = res_sent[t].mispredict;
+        resolve.res[t].rob_id     = rob_id_t'(rnd());
+        resolve.res[t].age        = age_t'(rnd());
+      end
+    end
+  endfunction
+
+  // Expected references of the bundle's lanes, and the model's R1 step
+  function automatic void cycle_model();
+    int t;
+    ckpt_obj releasing[NumThreads][$];
+    ckpt_obj resolving[NumThreads];
+    bit repair_start[NumThreads];
+    bit hold[NumThreads];
+
+    // Checkpoints that nothing holds are freed at this edge
+    for (int th = 0; th < NumThreads; th++) begin
+      foreach (live[th][i]) begin
+        if (!live[th][i].open && live[th][i].pending == '0) begin
+          releasing[th].push_back(live[th][i]);
+        end
+      end
+    end
+
+    // A resolution acts on the checkpoint its id named as the cycle began,
+    // unless a repair in its second cycle squashes the branch
+    for (int th = 0; th < NumThreads; th++) begin
+      resolving[th] = null;
+      if (res_valid[th] && !flush_thread[th]) begin
+        resolving[th] = by_id[th][res_sent[th].ref_.id];
+        if (squashed_by_repair(th, resolving[th], int'(res_sent[th].ref_.exit))) begin
+          resolving[th] = null;
+        end
+      end
+      repair_start[th] = resolving[th] != null && res_sent[th].mispredict;
+      hold[th] = repair_start[th] || repair_second[th];
+      if (ckpt.hold[th] != hold[th]) begin
+        fail($sformatf(
+             "cycle %0d thread %0d: hold %0d, model %0d", cycle, th, ckpt.hold[th], hold[th]));
+      end
+    end
+
+    t = bundle_thread;
+    if (bundle.valid && !flush_thread[t] && !hold[t]) begin
+      int starts;
+      int below  [2];
+      starts = 0;
+      below  = '{0, 0};
+      if ($test$plusargs("trace")) begin
+        for (int l = 0; l < lane_count; l++) begin
+          $display(
+              "cycle %0d t%0d lane %0d fu %0d line %0d start %0d end %0d exit %0d/%0d ref %0d/%0d",
+              cycle, t, l, bundle.lane[l].uop.fu, bundle.lane[l].line, bundle.lane[l].trace_start,
+              bundle.lane[l].trace_end, bundle.lane[l].exit_valid, bundle.lane[l].exit,
+              ckpt.lane_ckpt[l].valid, ckpt.lane_ckpt[l].id);
+        end
+      end
+      for (int l = 0; l < lane_count; l++) begin
+        bundle_lane_t lane;
+        bit is_covered;
+        ckpt_obj obj;
+        lane = bundle.lane[l];
+        is_covered = (lane.uop.fu inside {FuBr, FuJalr}) && (!bundle.trace || lane.exit_valid);
+        obj = null;
+
+        // A new checkpoint at a trace start or at a covered decode-group
+        // control transfer, only while one is free
+        if ((bundle.trace && lane.trace_start) || (!bundle.trace && is_covered)) begin
+          if (live[t].size() < CkptsPerThread) begin
+            int ints;
+            int fps;
+            int last;
+            obj = new();
+            obj.open    = bundle.trace;
+            obj.pending = '0;
+            obj.trace   = bundle.trace;
+            obj.snap    = ckpt.snap[bundle.trace ? starts : 0];
+            ints = 0;
+            fps  = 0;
+            last = bundle.trace ? l : lane_count;
+            for (int j = 0; j < last; j++) begin
+              if (ckpt.new_tag[j].valid) begin
+                if (bundle.lane[j].uop.dst.areg.fp) begin
+                  fps++;
+                end else begin
+                  ints++;
+                end
+              end
+            end
+            obj.heads.int_ptr = advance(heads.head[t].int_ptr, ints, IntPregsPerThr);
+            obj.heads.fp_ptr  = advance(heads.head[t].fp_ptr, fps, FpPregsPerThr);
+            for (int k = 0; k < TraceExits; k++) begin
+              obj.exit_slot[k] = -1;
+            end
+            live[t].push_back(obj);
+            taken++;
+          end else begin
+            refused++;
+          end
+          if (bundle.trace) begin
+            line_ref[t][lane.line] = obj;
+            starts++;
+          end
+        end else if (bundle.trace) begin
+          obj = line_ref[t][lane.line];
+          if (obj != null && !obj.open) begin
+            obj = null;
+          end
+        end
+
+        // Slot record of the trace
+        if (bundle.trace && obj != null) begin
+          obj.slot_valid[lane.slot]       = ckpt.new_tag[l].valid;
+          obj.slot_areg[lane.slot]        = lane.uop.dst.areg;
+          obj.slot_tag[lane.slot]         = ckpt.new_tag[l].tag;
+          obj.slot_last_writer[lane.slot] = lane.last_writer;
+          if (lane.exit_valid) begin
+            obj.exit_slot[lane.exit] = int'(lane.slot);
+          end
+        end
+
+        if (is_covered) begin
+          ckpt_ref_t seen;
+          seen = ckpt.lane_ckpt[l];
+          if (seen.valid != (obj != null)) begin
+            fail($sformatf(
+                 "cycle %0d thread %0d lane %0d: reference valid %0d, model %0d",
+                 cycle,
+                 t,
+                 l,
+                 seen.valid,
+                 obj != null
+                 ));
+          end else if (obj != null) begin
+            res_item item;
+            if (obj.id < 0) begin
+              if (by_id[t][seen.id] != null) begin
+                fail($sformatf(
+                     "cycle %0d thread %0d lane %0d: id %0d already held", cycle, t, l, seen.id));
+              end
+              obj.id = int'(seen.id);
+              by_id[t][seen.id] = obj;
+            end else if (int'(seen.id) != obj.id) begin
+              fail($sformatf(
+                   "cycle %0d thread %0d lane %0d: id %0d, model %0d", cycle, t, l, seen.id, obj.id
+                   ));
+            end
+            if (seen.exit != (bundle.trace ? lane.exit : 2'd0)) begin
+              fail($sformatf("cycle %0d lane %0d: exit %0d", cycle, l, seen.exit));
+            end
+            obj.pending[bundle.trace?lane.exit : 2'd0] = 1'b1;
+            item = new();
+            item.mispredict = chance(mispredict_percent);
+            item.ref_ = seen;
+            item.obj = obj;
+            res_pool[t].push_back(item);
+          end
+        end else if (ckpt.lane_ckpt[l].valid) begin
+          fail($sformatf("cycle %0d lane %0d: reference on an uncovered uop", cycle, l));
+        end
+
+        // A line's end closes its checkpoint
+        if (bundle.trace && lane.trace_end) begin
+          if (obj != null) begin
+            obj.open = 1'b0;
+          end
+          line_ref[t][lane.line] = null;
+        end
+      end
+
+      // Consume the lanes
+      for (int n = lane_count; n > 0;) begin
+        int left;
+        left = work[t][0].count - work[t][0].position;
+        if (n >= left) begin
+          n -= left;
+          void'(work[t].pop_front());
+        end else begin
+          work[t][0].position += n;
+          n = 0;
+        end
+      end
+    end
+
+    // Resolutions: the exit resolves, a mispredict drops the later exits
+    for (int th = 0; th < NumThreads; th++) begin
+      if (res_valid[th] && !flush_thread[th]) begin
+        resolved++;
+        if ($test$plusargs("trace")) begin
+          $display("cycle %0d t%0d resolve id %0d exit %0d mispredict %0d%s", cycle, th,
+                   res_sent[th].ref_.id, res_sent[th].ref_.exit, res_sent[th].mispredict,
+                   resolving[th] == null ? " ignored" : "");
+        end
+      end
+      if (resolving[th] != null) begin
+        int exit;
+        exit = int'(res_sent[th].ref_.exit);
+        resolving[th].pending[exit] = 1'b0;
+        if (res_sent[th].mispredict) begin
+          for (int k = exit + 1; k < TraceExits; k++) begin
+            resolving[th].pending[k] = 1'b0;
+          end
+          resolving[th].open = 1'b0;
+        end
+      end
+    end
+
+    for (int th = 0; th < NumThreads; th++) begin
+      // Second repair cycle: merged map and heads, younger checkpoints freed
+      if (ckpt.restore[th] != repair_second[th] || heads.restore[th] != repair_second[th]) begin
+        fail($sformatf(
+             "cycle %0d thread %0d: restore %0d/%0d, model %0d",
+             cycle,
+             th,
+             ckpt.restore[th],
+             heads.restore[th],
+             repair_second[th]
+             ));
+      end
+      if (repair_second[th]) begin
+        check_restore(th, repair_obj[th], repair_exit[th]);
+        for (int i = live[th].size() - 1; i >= 0; i--) begin
+          if (position(th, live[th][i]) > position(th, repair_obj[th])) begin
+            release_obj(th, live[th][i]);
+          end
+        end
+        line_ref[th][0] = null;
+        line_ref[th][1] = null;
+        for (int i = res_pool[th].size() - 1; i >= 0; i--) begin
+          if (res_pool[th][i].obj != repair_obj[th] && position(th, res_pool[th][i].obj) < 0) begin
+            res_pool[th].delete(i);
+          end else if (res_pool[th][i].obj == repair_obj[th] &&
+                       int'(res_pool[th][i].ref_.exit) > repair_exit[th]) begin
+            res_pool[th].delete(i);
+          end
+        end
+        repairs++;
+      end
+      foreach (releasing[th][i]) begin
+        release_obj(th, releasing[th][i]);
+        for (int p = 0; p < 2; p++) begin
+          if (line_ref[th][p] == releasing[th][i]) begin
+            line_ref[th][p] = null;
+          end
+        end
+      end
+      repair_second[th] = repair_start[th];
+      if (repair_start[th]) begin
+        repair_obj[th]  = resolving[th];
+        repair_exit[th] = int'(res_sent[th].ref_.exit);
+        work[th].delete();
+      end
+      if (flush_thread[th]) begin
+        model_flush(th);
+      end
+    end
+  endfunction
+
+  // Merged map: the checkpoint's map with, for each register, the slot at or
+  // before the exit that last writes it; heads past the slots up to the exit
+  function automatic void check_restore(int t, ckpt_obj obj, int exit);
+    map_t expected;
+    heads_t expected_heads;
+    int ints;
+    int fps;
+    expected = obj.snap;
+    expected_heads = obj.heads;
+    ints = 0;
+    fps = 0;
+    if (obj.trace) begin
+      for (int k = 0; k <= obj.exit_slot[exit]; k++) begin
+        if (obj.slot_valid[k]) begin
+          if (obj.slot_last_writer[k][exit]) begin
+            expected[map_index(obj.slot_areg[k])] = obj.slot_tag[k];
+          end
+          if (obj.slot_areg[k].fp) begin
+            fps++;
+          end else begin
+            ints++;
+          end
+        end
+      end
+      expected_heads.int_ptr = advance(obj.heads.int_ptr, ints, IntPregsPerThr);
+      expected_heads.fp_ptr  = advance(obj.heads.fp_ptr, fps, FpPregsPerThr);
+    end
+    if (ckpt.restore_map[t] != expected) begin
+      fail($sformatf("cycle %0d thread %0d: restored map differs at exit %0d", cycle, t, exit));
+    end
+    if (heads.restore_head[t] != expected_heads) begin
+      fail($sformatf(
+           "cycle %0d thread %0d: restored heads %0h, model %0h",
+           cycle,
+           t,
+           heads.restore_head[t],
+           expected_heads
+           ));
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (running) begin
+      in_reset = reset_left > 0;
+      if (in_reset) begin
+        reset_left--;
+        after_reset = 1'b1;
+      end else if (after_reset) begin
+        model_reset();
+      end
+      rst_n = !in_reset;
+      cycle_inputs();
+      #1;
+      if (!in_reset) begin
+        for (int t = 0; t < NumThreads; t++) begin
+          if (int'(free_count[t]) != model_free(t)) begin
+            if (errors == 0) begin
+              for (int c = 0; c < CkptsPerThread; c++) begin
+                $display("  entry %0d used %0d open %0d pending %b", c, dut.used_q[t][c],
+                         dut.open_q[t][c], dut.pending_q[t][c]);
+              end
+              foreach (live[t][i]) begin
+                $display("  model id %0d open %0d pending %b", live[t][i].id, live[t][i].open,
+                         live[t][i].pending);
+              end
+            end
+            fail($sformatf(
+                 "cycle %0d thread %0d: %0d free, model %0d", cycle, t, free_count[t], model_free(t)
+                 ));
+          end
+        end
+        cycle_model();
+      end
+      if (!in_reset && after_reset) begin
+        after_reset = 1'b0;
+        if (!bundle.valid) begin
+          fail("no bundle in the first cycle after reset");
+        end
+      end
+      cycle++;
+    end
+  end
+
+  task automatic apply_reset(int length);
+    reset_left = length;
+    do begin
+      @(posedge clk);
+    end while (reset_left != 0 || after_reset);
+  endtask
+
+  // Stop new lines, finish the open ones, resolve every branch; the thread
+  // then holds no checkpoint
+  task automatic drain();
+    int guard;
+    thread_enable = '{1'b0, 1'b0};
+    resolve_percent = 60;
+    guard = 0;
+    while ((work[0].size() + work[1].size() + res_pool[0].size() + res_pool[1].size()) != 0) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 5000) begin
+        fail("drain did not finish");
+        break;
+      end
+    end
+    repeat (3) @(posedge clk);
+    for (int t = 0; t < NumThreads; t++) begin
+      foreach (live[t][i]) begin
+        fail($sformatf(
+             "cycle %0d thread %0d: checkpoint %0d open %0d pending %b after draining",
+             cycle,
+             t,
+             live[t][i].id,
+             live[t][i].open,
+             live[t][i].pending
+             ));
+      end
+    end
+    resolve_percent = 40;
+  endtask
+
+  // The free count returns to the full set once a thread has drained
+  bit drained = 1'b0;
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_drained
+    a_free_after_drain :
+    assert property (@(posedge clk) drained |-> free_count[t] == 5'(CkptsPerThread))
+    else
+      fail(
+          $sformatf(
+          "thread %0d holds %0d checkpoints after draining", t, CkptsPerThread - int'(free_count[t])
+          ));
+  end
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    rng_state = 32'h68e31da4 ^ 32'(seed);
+    rng_state = (rng_state == 0) ? 1 : rng_state;
+    rst_n = 1'b0;
+    drive_idle();
+    model_reset();
+    running = 1'b1;
+    apply_reset(2);
+
+    // Exits resolving out of order, no mispredicts
+    repeat (3000) @(posedge clk);
+    drain();
+    drained = 1'b1;
+    repeat (5) @(posedge clk);
+    drained = 1'b0;
+    thread_enable = '{1'b1, 1'b1};
+
+    // Slow resolution: checkpoints run out and rename goes on without
+    resolve_percent = 5;
+    branch_percent = 40;
+    repeat (2000) @(posedge clk);
+    resolve_percent = 40;
+    branch_percent  = 20;
+    drain();
+    drained = 1'b1;
+    repeat (5) @(posedge clk);
+    drained = 1'b0;
+    thread_enable = '{1'b1, 1'b1};
+
+    // Mispredicts repaired from their checkpoints
+    mispredict_percent = 10;
+    flush_per_mille = 3;
+    repeat (3000) @(posedge clk);
+    mispredict_percent = 0;
+    flush_per_mille = 0;
+    drain();
+    drained = 1'b1;
+    repeat (5) @(posedge clk);
+    drained = 1'b0;
+    thread_enable = '{1'b1, 1'b1};
+
+    // Reset in mid-traffic
+    resolve_percent = 10;
+    repeat (500) @(posedge clk);
+    apply_reset(1);
+    resolve_percent = 40;
+    repeat (1000) @(posedge clk);
+    drain();
+    drained = 1'b1;
+    repeat (5) @(posedge clk);
+    drained = 1'b0;
+    thread_enable = '{1'b1, 1'b1};
+
+    if (refused == 0 || out_of_order < 100 || repairs < 50) begin
+      fail($sformatf(
+           "coverage short: %0d refused, %0d out of order, %0d repairs",
+           refused,
+           out_of_order,
+           repairs
+           ));
+    end
+    if (errors == 0) begin
+      $display(
+          "PASS %s (seed %0d, %0d taken, %0d refused, %0d resolved, %0d out of order, %0d repairs)",
+          test_name, seed, taken, refused, resolved, out_of_order, repairs);
+      $finish;
+    end else begin
+      $fatal(1, "%0d errors", errors);
+    end
+  end
+
+  initial begin
+    #(WatchdogCycles * 10);
+    $display("FAIL %s: watchdog after %0d cycles", test_name, WatchdogCycles);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,514 @@
+// =============================================================================
+// dsc_ckpt.sv : rename checkpoints, capture and freeing
+// =============================================================================
+
+module dsc_ckpt
+  import dsc_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+          dsc_bundle_if.rename  bundle,
+          dsc_ckpt_if.ckpt      ckpt,
+          dsc_head_if.ckpt      heads,
+          dsc_resolve_if.listen resolve,
+          dsc_flush_if.unit     flush,
+          dsc_walk_if.ckpt      walk,
+          dsc_event_if.ckpt     events
+);
+
+  localparam int IntPtrWidth = $clog2(IntPregsPerThr);
+  localparam int FpPtrWidth = $clog2(FpPregsPerThr);
+
+  // Current trace checkpoint of one line parity
+  typedef struct packed {
+    logic     valid;
+    ckpt_id_t id;
+  } line_ckpt_t;
+
+  // Slot record of a trace checkpoint
+  typedef struct packed {
+    map_write_t            dst;
+    logic [TraceExits-1:0] last_writer;
+  } slot_entry_t;
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  logic [NumThreads-1:0][CkptsPerThread-1:0] used_q;
+  logic [NumThreads-1:0][CkptsPerThread-1:0] open_q;
+  logic [NumThreads-1:0][CkptsPerThread-1:0][TraceExits-1:0] pending_q;
+  line_ckpt_t [NumThreads-1:0][1:0] line_q;
+
+  // Allocation order: bit d of row c is set when entry c was taken before d
+  logic [NumThreads-1:0][CkptsPerThread-1:0][CkptsPerThread-1:0] older_q;
+
+  map_t [NumThreads-1:0][CkptsPerThread-1:0] map_q;
+  heads_t [NumThreads-1:0][CkptsPerThread-1:0] heads_q;
+  logic [NumThreads-1:0][CkptsPerThread-1:0] trace_q;
+  slot_entry_t [NumThreads-1:0][CkptsPerThread-1:0][TraceSlots-1:0] slot_q;
+  slot_idx_t [NumThreads-1:0][CkptsPerThread-1:0][TraceExits-1:0] exit_slot_q;
+
+  // Repair cycle 1, per thread
+  logic [NumThreads-1:0] repair_q;
+  ckpt_id_t [NumThreads-1:0] repair_id_q;
+  logic [NumThreads-1:0][1:0] repair_exit_q;
+  logic [NumThreads-1:0] repair_start;
+  logic [NumThreads-1:0] hold;
+
+  // ===========================================================================
+  // Head arithmetic
+  // ===========================================================================
+
+  function automatic logic [7:0] int_advance(logic [IntPtrWidth-1:0] ptr, logic [4:0] step);
+    return 8'(IntPtrWidth'(ptr + IntPtrWidth'(step)));
+  endfunction
+
+  function automatic logic [7:0] fp_advance(logic [FpPtrWidth-1:0] ptr, logic [4:0] step);
+    logic [FpPtrWidth:0] sum;
+    sum = {1'b0, ptr} + (FpPtrWidth + 1)'(step);
+    if (sum >= (FpPtrWidth + 1)'(FpPregsPerThr)) begin
+      sum = sum - (FpPtrWidth + 1)'(FpPregsPerThr);
+    end
+    return 8'(sum);
+  endfunction
+
+  // ===========================================================================
+  // R1 requests
+  // ===========================================================================
+
+  logic r1_go;
+  thread_t r1_thread;
+
+  assign r1_go     = rst_n && bundle.valid && !flush.valid[bundle.thread] && !hold[bundle.thread];
+  assign r1_thread = bundle.thread;
+
+  // Conditional branches and indirect jumps are the covered control transfers
+  logic [BundleWidth-1:0] covered;
+  logic [1:0] want;
+  logic [1:0][BundleWidth-1:0] below;
+  logic [1:0] start_line;
+
+  always_comb begin
+    logic found;
+    for (int l = 0; l < BundleWidth; l++) begin
+      covered[l] = bundle.lane[l].valid && (bundle.lane[l].uop.fu inside {FuBr, FuJalr}) &&
+          (!bundle.trace || bundle.lane[l].exit_valid);
+    end
+
+    want       = '0;
+    below      = '0;
+    start_line = '0;
+    found      = 1'b0;
+    if (bundle.trace) begin
+      for (int l = 0; l < BundleWidth; l++) begin
+        if (bundle.lane[l].valid && bundle.lane[l].trace_start) begin
+          if (!found) begin
+            want[0]       = r1_go;
+            below[0]      = (BundleWidth)'((1 << l) - 1);
+            start_line[0] = bundle.lane[l].line;
+          end else begin
+            want[1]       = r1_go;
+            below[1]      = (BundleWidth)'((1 << l) - 1);
+            start_line[1] = bundle.lane[l].line;
+          end
+          found = 1'b1;
+        end
+      end
+    end else begin
+      want[0]  = r1_go && (|covered);
+      below[0] = '1;
+    end
+  end
+
+  // ===========================================================================
+  // R1 allocation
+  // ===========================================================================
+
+  // The two lowest free entries of the bundle's thread
+  logic [CkptsPerThread-1:0] free_mask;
+  logic [1:0] grant;
+  ckpt_id_t [1:0] grant_id;
+
+  assign free_mask = ~used_q[r1_thread];
+
+  always_comb begin
+    logic [1:0] found;
+    found    = '0;
+    grant_id = '0;
+    for (int c = CkptsPerThread - 1; c >= 0; c--) begin
+      if (free_mask[c]) begin
+        grant_id[1] = grant_id[0];
+        found[1]    = found[0];
+        grant_id[0] = ckpt_id_t'(c);
+        found[0]    = 1'b1;
+      end
+    end
+    grant[0] = want[0] && found[0];
+    grant[1] = want[1] && found[1];
+  end
+
+  // Heads at each capture point
+  heads_t [1:0] capture_heads;
+
+  for (genvar i = 0; i < 2; i++) begin : g_capture_heads
+    always_comb begin
+      logic [2:0] int_step;
+      logic [2:0] fp_step;
+      int_step = '0;
+      fp_step  = '0;
+      for (int l = 0; l < BundleWidth; l++) begin
+        if (below[i][l] && ckpt.new_tag[l].valid) begin
+          if (ckpt.new_tag[l].tag.fp) begin
+            fp_step = fp_step + 3'd1;
+          end else begin
+            int_step = int_step + 3'd1;
+          end
+        end
+      end
+      capture_heads[i].int_ptr =
+          int_advance(heads.head[r1_thread].int_ptr[IntPtrWidth-1:0], 5'(int_step));
+      capture_heads[i].fp_ptr =
+          fp_advance(heads.head[r1_thread].fp_ptr[FpPtrWidth-1:0], 5'(fp_step));
+    end
+  end
+
+  // ===========================================================================
+  // R1 lane references
+  // ===========================================================================
+
+  // A lane of a line started in this bundle takes that start's grant, a lane
+  // of a line started earlier the line's current checkpoint
+  line_ckpt_t [BundleWidth-1:0] lane_line;
+
+  always_comb begin
+    for (int l = 0; l < BundleWidth; l++) begin
+      lane_line[l] = line_q[r1_thread][bundle.lane[l].line];
+      if (!open_q[r1_thread][lane_line[l].id]) begin
+        lane_line[l].valid = 1'b0;
+      end
+      if (want[0] && !below[0][l] && bundle.lane[l].line == start_line[0]) begin
+        lane_line[l] = '{valid: grant[0], id: grant_id[0]};
+      end
+      if (want[1] && !below[1][l] && bundle.lane[l].line == start_line[1]) begin
+        lane_line[l] = '{valid: grant[1], id: grant_id[1]};
+      end
+      if (!bundle.trace) begin
+        lane_line[l] = '{valid: grant[0], id: grant_id[0]};
+      end
+    end
+  end
+
+  for (genvar l = 0; l < BundleWidth; l++) begin : g_lane_ckpt
+    assign ckpt.lane_ckpt[l].valid = covered[l] && lane_line[l].valid;
+    assign ckpt.lane_ckpt[l].id    = lane_line[l].id;
+    assign ckpt.lane_ckpt[l].exit  = bundle.trace ? bundle.lane[l].exit : 2'd0;
+  end
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_thread
+    logic r1_here;
+    logic full_flush;
+    logic res_here;
+    logic res_squashed;
+    ckpt_ref_t res_ckpt;
+    logic res_mispredict;
+    logic [CkptsPerThread-1:0] take_first;
+    logic [CkptsPerThread-1:0] take_second;
+
+    assign r1_here = r1_go && r1_thread == thread_t'(t);
+    assign full_flush = flush.valid[t] && flush.all[t];
+    assign res_ckpt = resolve.res[t].ckpt;
+    assign res_mispredict = resolve.res[t].mispredict;
+
+    // In repair cycle 1 a resolution of a uop behind the repaired exit is
+    // still possible and is dropped, because that uop is being squashed
+    assign res_squashed = repair_q[t] &&
+        (older_q[t][repair_id_q[t]][res_ckpt.id] ||
+         (res_ckpt.id == repair_id_q[t] && res_ckpt.exit > repair_exit_q[t]));
+    assign res_here = resolve.valid[t] && res_ckpt.valid && !full_flush && !res_squashed &&
+        used_q[t][res_ckpt.id];
+
+    assign repair_start[t] = res_here && res_mispredict;
+    assign hold[t] = repair_start[t] || repair_q[t];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || full_flush) begin
+        repair_q[t] <= 1'b0;
+      end else begin
+        repair_q[t] <= repair_start[t];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (repair_start[t]) begin
+        repair_id_q[t]   <= res_ckpt.id;
+        repair_exit_q[t] <= res_ckpt.exit;
+      end
+    end
+
+    for (genvar c = 0; c < CkptsPerThread; c++) begin : g_entry
+      logic [1:0] take;
+      logic [TraceExits-1:0] set_pending;
+      logic [TraceExits-1:0] clear_pending;
+      logic end_seen;
+      logic resolve_here;
+      logic release_now;
+      logic release_younger;
+
+      always_comb begin
+        take[0] = r1_here && grant[0] && grant_id[0] == ckpt_id_t'(c);
+        take[1] = r1_here && grant[1] && grant_id[1] == ckpt_id_t'(c);
+
+        set_pending = '0;
+        end_seen    = 1'b0;
+        for (int l = 0; l < BundleWidth; l++) begin
+          if (r1_here && lane_line[l].valid && lane_line[l].id == ckpt_id_t'(c)) begin
+            if (covered[l]) begin
+              set_pending[ckpt.lane_ckpt[l].exit] = 1'b1;
+            end
+            if (bundle.trace && bundle.lane[l].valid && bundle.lane[l].trace_end) begin
+              end_seen = 1'b1;
+            end
+          end
+        end
+
+        // A mispredict at exit k resolves k and drops the exits behind it
+        resolve_here  = res_here && res_ckpt.id == ckpt_id_t'(c);
+        clear_pending = '0;
+        if (resolve_here) begin
+          for (int k = 0; k < TraceExits; k++) begin
+            if (k == int'(res_ckpt.exit) || (res_mispredict && k > int'(res_ckpt.exit))) begin
+              clear_pending[k] = 1'b1;
+            end
+          end
+        end
+
+        release_now = used_q[t][c] && !open_q[t][c] && pending_q[t][c] == '0;
+
+        // Repair frees the checkpoints taken after the repaired one
+        release_younger = repair_q[t] && older_q[t][repair_id_q[t]][c];
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || full_flush) begin
+          used_q[t][c]    <= 1'b0;
+          open_q[t][c]    <= 1'b0;
+          pending_q[t][c] <= '0;
+        end else if (|take) begin
+          used_q[t][c]    <= 1'b1;
+          open_q[t][c]    <= bundle.trace && !end_seen;
+          pending_q[t][c] <= set_pending;
+        end else if (release_now || release_younger) begin
+          used_q[t][c]    <= 1'b0;
+          open_q[t][c]    <= 1'b0;
+          pending_q[t][c] <= '0;
+        end else if (used_q[t][c]) begin
+          if (open_q[t][c]) begin
+            pending_q[t][c] <= (pending_q[t][c] | set_pending) & ~clear_pending;
+          end else begin
+            pending_q[t][c] <= pending_q[t][c] & ~clear_pending;
+          end
+          if (end_seen || (resolve_here && res_mispredict)) begin
+            open_q[t][c] <= 1'b0;
+          end
+        end
+      end
+
+      // =======================================================================
+      // Stored map, heads and slot record
+      // =======================================================================
+
+      always_ff @(posedge clk) begin
+        if (take[0]) begin
+          map_q[t][c]   <= ckpt.snap[0];
+          heads_q[t][c] <= capture_heads[0];
+          trace_q[t][c] <= bundle.trace;
+        end else if (take[1]) begin
+          map_q[t][c]   <= ckpt.snap[1];
+          heads_q[t][c] <= capture_heads[1];
+          trace_q[t][c] <= bundle.trace;
+        end
+      end
+
+      assign take_first[c]  = take[0];
+      assign take_second[c] = take[1];
+
+      // A new entry is younger than every held one and than the first grant
+      // of its own cycle
+      for (genvar d = 0; d < CkptsPerThread; d++) begin : g_order
+        always_ff @(posedge clk) begin
+          if (take_first[c] || take_second[c]) begin
+            older_q[t][c][d] <= take_first[c] && take_second[d];
+          end else if (take_first[d] || take_second[d]) begin
+            older_q[t][c][d] <= used_q[t][c];
+          end
+        end
+      end
+
+      for (genvar k = 0; k < TraceSlots; k++) begin : g_slot
+        always_ff @(posedge clk) begin
+          for (int l = 0; l < BundleWidth; l++) begin
+            if (r1_here && bundle.trace && bundle.lane[l].valid && lane_line[l].valid &&
+                lane_line[l].id == ckpt_id_t'(c) && bundle.lane[l].slot == slot_idx_t'(k)) begin
+              slot_q[t][c][k].dst <= '{
+                  valid: ckpt.new_tag[l].valid,
+                  areg: bundle.lane[l].uop.dst.areg,
+                  tag: ckpt.new_tag[l].tag
+              };
+              slot_q[t][c][k].last_writer <= bundle.lane[l].last_writer;
+            end
+          end
+        end
+      end
+
+      for (genvar k = 0; k < TraceExits; k++) begin : g_exit
+        always_ff @(posedge clk) begin
+          for (int l = 0; l < BundleWidth; l++) begin
+            if (r1_here && bundle.trace && bundle.lane[l].valid && lane_line[l].valid &&
+                lane_line[l].id == ckpt_id_t'(c) && bundle.lane[l].exit_valid &&
+                bundle.lane[l].exit == 2'(k)) begin
+              exit_slot_q[t][c][k] <= bundle.lane[l].slot;
+            end
+          end
+        end
+      end
+    end
+
+    // =========================================================================
+    // Current checkpoint per line parity
+    // =========================================================================
+
+    for (genvar p = 0; p < 2; p++) begin : g_line
+      logic [1:0] starts;
+      logic ends;
+      logic dropped;
+      line_ckpt_t next;
+
+      always_comb begin
+        starts = '0;
+        next   = '0;
+        for (int i = 0; i < 2; i++) begin
+          if (r1_here && want[i] && start_line[i] == 1'(p)) begin
+            starts[i] = 1'b1;
+          end
+        end
+        if (starts[1]) begin
+          next = '{valid: grant[1], id: grant_id[1]};
+        end else if (starts[0]) begin
+          next = '{valid: grant[0], id: grant_id[0]};
+        end
+
+        ends = 1'b0;
+        for (int l = 0; l < BundleWidth; l++) begin
+          if (r1_here && bundle.trace && bundle.lane[l].valid && bundle.lane[l].trace_end &&
+              bundle.lane[l].line == 1'(p)) begin
+            ends = 1'b1;
+          end
+        end
+
+        // The line loses its checkpoint once the entry closes or frees
+        dropped = line_q[t][p].valid && !open_q[t][line_q[t][p].id];
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || full_flush || repair_q[t]) begin
+          line_q[t][p] <= '0;
+        end else if (ends) begin
+          line_q[t][p] <= '0;
+        end else if (|starts) begin
+          line_q[t][p] <= next;
+        end else if (dropped) begin
+          line_q[t][p] <= '0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Repair merge, cycle 1
+  // ===========================================================================
+
+  // A trace checkpoint's map takes, for each register, the slot at or before
+  // the exit whose last-writer bit for that exit is set; the heads advance
+  // over the slots allocated up to the exit
+  for (genvar t = 0; t < NumThreads; t++) begin : g_repair
+    ckpt_id_t entry;
+    logic [1:0] exit_index;
+    logic [TraceSlots-1:0] up_to_exit;
+    logic [TraceSlots-1:0] merge_slot;
+    logic [4:0] int_slots;
+    logic [4:0] fp_slots;
+
+    assign entry      = repair_id_q[t];
+    assign exit_index = repair_exit_q[t];
+
+    always_comb begin
+      int_slots = '0;
+      fp_slots  = '0;
+      for (int k = 0; k < TraceSlots; k++) begin
+        slot_entry_t slot;
+        slot          = slot_q[t][entry][k];
+        up_to_exit[k] = slot_idx_t'(k) <= exit_slot_q[t][entry][exit_index];
+        merge_slot[k] = up_to_exit[k] && slot.dst.valid && slot.last_writer[exit_index];
+        if (up_to_exit[k] && slot.dst.valid) begin
+          if (slot.dst.areg.fp) begin
+            fp_slots = fp_slots + 5'd1;
+          end else begin
+            int_slots = int_slots + 5'd1;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      ckpt.restore_map[t] = map_q[t][entry];
+      if (trace_q[t][entry]) begin
+        for (int k = 0; k < TraceSlots; k++) begin
+          if (merge_slot[k]) begin
+            ckpt.restore_map[t][map_index(slot_q[t][entry][k].dst.areg)] =
+                slot_q[t][entry][k].dst.tag;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      heads.restore_head[t] = heads_q[t][entry];
+      if (trace_q[t][entry]) begin
+        heads.restore_head[t].int_ptr =
+            int_advance(heads_q[t][entry].int_ptr[IntPtrWidth-1:0], int_slots);
+        heads.restore_head[t].fp_ptr =
+            fp_advance(heads_q[t][entry].fp_ptr[FpPtrWidth-1:0], fp_slots);
+      end
+    end
+
+    assign ckpt.restore[t]  = repair_q[t];
+    assign heads.restore[t] = repair_q[t];
+    assign events.repair[t] = repair_q[t];
+  end
+
+  assign ckpt.hold        = hold;
+
+  // ===========================================================================
+  // Walk
+  // ===========================================================================
+
+  // Without a checkpoint a mispredict is recovered by the full-thread flush
+  // at the reorder buffer head, so the walk stays idle
+  assign ckpt.walk        = 1'b0;
+  assign ckpt.walk_thread = '0;
+  assign ckpt.walk_write  = '0;
+
+  assign walk.start       = 1'b0;
+  assign walk.thread      = '0;
+  assign walk.last        = '0;
+  assign walk.pause       = '0;
+
+  assign events.walk      = '0;
+  assign events.walk_busy = '0;
+
+endmodule

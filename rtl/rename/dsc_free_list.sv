@@ -1,0 +1,174 @@
+// =============================================================================
+// dsc_free_list.sv : circular free list of one thread and class
+// =============================================================================
+
+module dsc_free_list
+  import dsc_pkg::*;
+#(
+    parameter int   DEPTH      = IntPregsPerThr,
+    parameter int   RESET_FREE = IntPregsPerThr - 31,
+    parameter int   TAG_BASE   = 0,
+    parameter logic FP         = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Allocation in R1
+    input  logic  [            2:0] pop_count,
+    output ptag_t [BundleWidth-1:0] head_tag,
+
+    // Releases and committed allocations
+    input logic      [CommitWidth-1:0] push_valid,
+    input preg_idx_t [CommitWidth-1:0] push_tag,
+    input logic      [            2:0] commit_count,
+
+    // Allocation head moves
+    input logic                     flush,
+    input logic                     restore,
+    input logic [$clog2(DEPTH)-1:0] restore_ptr,
+
+    output logic [$clog2(DEPTH)-1:0] alloc_ptr,
+    output logic [              7:0] free_count
+);
+
+  localparam int PtrWidth = $clog2(DEPTH);
+
+  typedef logic [PtrWidth-1:0] ptr_t;
+
+  // ===========================================================================
+  // Pointer arithmetic
+  // ===========================================================================
+
+  function automatic ptr_t ptr_add(ptr_t ptr, logic [2:0] step);
+    logic [PtrWidth:0] sum;
+    sum = {1'b0, ptr} + (PtrWidth + 1)'(step);
+    if (sum >= (PtrWidth + 1)'(DEPTH)) begin
+      sum = sum - (PtrWidth + 1)'(DEPTH);
+    end
+    return sum[PtrWidth-1:0];
+  endfunction
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  preg_idx_t [DEPTH-1:0] entry_q;
+  ptr_t alloc_q;
+  ptr_t commit_q;
+  ptr_t tail_q;
+
+  ptr_t alloc_d;
+  ptr_t commit_d;
+  ptr_t tail_d;
+
+  // ===========================================================================
+  // Head tags
+  // ===========================================================================
+
+  for (genvar i = 0; i < BundleWidth; i++) begin : g_head
+    assign head_tag[i].fp  = FP;
+    assign head_tag[i].idx = entry_q[ptr_add(alloc_q, 3'(i))];
+  end
+
+  // ===========================================================================
+  // Push compaction
+  // ===========================================================================
+
+  // Pushes land in consecutive entries from the tail, whatever the lane mask
+  logic [CommitWidth-1:0] compact_valid;
+  preg_idx_t [CommitWidth-1:0] compact_tag;
+  ptr_t [CommitWidth-1:0] compact_ptr;
+  logic [2:0] push_count;
+
+  always_comb begin
+    logic [2:0] rank;
+    compact_valid = '0;
+    compact_tag   = '0;
+    rank          = '0;
+    for (int lane = 0; lane < CommitWidth; lane++) begin
+      if (push_valid[lane]) begin
+        compact_valid[rank] = 1'b1;
+        compact_tag[rank]   = push_tag[lane];
+        rank                = rank + 3'd1;
+      end
+    end
+    push_count = rank;
+  end
+
+  for (genvar k = 0; k < CommitWidth; k++) begin : g_push_ptr
+    assign compact_ptr[k] = ptr_add(tail_q, 3'(k));
+  end
+
+  // ===========================================================================
+  // Pointer updates
+  // ===========================================================================
+
+  always_comb begin
+    tail_d   = ptr_add(tail_q, push_count);
+    commit_d = ptr_add(commit_q, commit_count);
+    if (flush) begin
+      alloc_d = commit_d;
+    end else if (restore) begin
+      alloc_d = restore_ptr;
+    end else begin
+      alloc_d = ptr_add(alloc_q, pop_count);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_q  <= '0;
+      commit_q <= '0;
+      tail_q   <= ptr_t'(RESET_FREE);
+    end else begin
+      alloc_q  <= alloc_d;
+      commit_q <= commit_d;
+      tail_q   <= tail_d;
+    end
+  end
+
+  // ===========================================================================
+  // Entries
+  // ===========================================================================
+
+  for (genvar j = 0; j < DEPTH; j++) begin : g_entry
+    logic      write;
+    preg_idx_t write_tag;
+
+    always_comb begin
+      write     = 1'b0;
+      write_tag = '0;
+      for (int k = 0; k < CommitWidth; k++) begin
+        if (compact_valid[k] && compact_ptr[k] == ptr_t'(j)) begin
+          write     = 1'b1;
+          write_tag = compact_tag[k];
+        end
+      end
+    end
+
+    // Reset contents: the tags after the ones mapped at reset, ascending
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        entry_q[j] <= (j < RESET_FREE) ? preg_idx_t'(TAG_BASE + (DEPTH - RESET_FREE) + j) : '0;
+      end else if (write) begin
+        entry_q[j] <= write_tag;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  always_comb begin
+    logic [PtrWidth:0] distance;
+    distance = {1'b0, tail_q} + (PtrWidth + 1)'(DEPTH) - {1'b0, alloc_q};
+    if (distance >= (PtrWidth + 1)'(DEPTH)) begin
+      distance = distance - (PtrWidth + 1)'(DEPTH);
+    end
+    free_count = 8'(distance);
+  end
+
+  assign alloc_ptr = alloc_q;
+
+endmodule
