@@ -19,25 +19,27 @@ concerned (t), or from the resolution (cycle 0).
 ====  ============================================  ========  ============================================  ============================================
 No.   Failing case                                  Severity  Fix or reason for none                        Covered by
 ====  ============================================  ========  ============================================  ============================================
-1     A consumer dispatched after its load's        High      The ready table keeps the poison of the       Not yet covered. Planned: top-level test
-      speculative broadcast reads a plain ready               setting broadcast beside each ready bit, and  with load misses whose consumers dispatch
-      bit, carries no poison and escapes the                  dispatch copies it, also when dispatch meets  inside the shadow, and scheduler unit test
-      load's cancel. The missed load's own tag                the broadcast. A cancel marks busy every tag  of dispatch meeting a speculative broadcast
-      also stays ready.                                       whose ready poison holds the bit, the load's  and a cancel.
-                                                              own destination included.
-2     A multiply selected at t+5 in a load's        High      A cancel also kills every broadcast already   Not yet covered. Planned: scheduler unit
-      shadow has its broadcast reserved for t+7,              reserved by a cancelled uop.                  test of a cancel with a reserved
-      after the cancel in t+6, and wakes its                                                                long-latency broadcast pending.
-      consumers although it was dropped.
-3     A branch in a load's shadow resolves on       High      A resolution carries the branch's poison and  Not yet covered. Planned: top-level directed
-      stale data. The engine repairs to a wrong               is dropped when it meets a cancel, and it     test of a load miss feeding a branch that
-      path, or frees a checkpoint that a later                comes no earlier than four cycles after       mispredicts out of its trace, with the Spike
-      true mispredict needs.                                  select.                                       comparison.
-4     A load selected in another load's shadow is   High      The bit of a load that is cancelled or        Not yet covered. Planned: pointer-chasing
-      dropped by the cancel and never gets an                 squashed is freed in that cycle, and the LSQ  random test with misses over many thousands
-      outcome, so its poison bit is never freed.              gives such a load no outcome and no           of cycles, assertion that every bit returns
-      Pointer chasing leaks bits until no load can            completion.                                   within seven cycles, and the replay protocol
-      issue.                                                                                                model.
+1     A consumer dispatched after its load's        High      The ready table keeps the poison of the       Both replay protocol models (Dschubba-SMT
+      speculative broadcast reads a plain ready               setting broadcast beside each ready bit, and  Engine Specification, section 13) fail
+      bit, carries no poison and escapes the                  dispatch copies it, also when dispatch meets  without the fix. Planned: top-level test
+      load's cancel. The missed load's own tag                the broadcast. A cancel marks busy every tag  with load misses whose consumers dispatch
+      also stays ready.                                       whose ready poison holds the bit, the load's  inside the shadow, and scheduler unit test
+                                                              own destination included.                     of dispatch meeting a speculative broadcast
+                                                                                                            and a cancel.
+2     A multiply selected at t+5 in a load's        High      A cancel also kills every broadcast reserved  The replay pipeline model fails without the
+      shadow has its broadcast reserved for t+7,              by a cancelled uop, including one due in the  fix. Planned: scheduler unit test of a
+      after the cancel in t+6, and wakes its                  cancel cycle.                                 cancel with a reserved long-latency
+      consumers although it was dropped.                                                                    broadcast pending, also due in the cancel
+                                                                                                            cycle.
+3     A branch in a load's shadow resolves on       High      A resolution carries the branch's poison and  Both replay protocol models fail without the
+      stale data. The engine repairs to a wrong               is dropped when it meets a cancel, and it     fix. Planned: top-level directed test of a
+      path, or frees a checkpoint that a later                comes no earlier than four cycles after       load miss feeding a branch that mispredicts
+      true mispredict needs.                                  select.                                       out of its trace, with the Spike comparison.
+4     A load selected in another load's shadow is   High      The bit of a load that is cancelled or        Both replay protocol models fail without the
+      dropped by the cancel and never gets an                 squashed is freed in that cycle, and the LSQ  fix. Planned: pointer-chasing random test
+      outcome, so its poison bit is never freed.              gives such a load no outcome and no           with misses over many thousands of cycles,
+      Pointer chasing leaks bits until no load can            completion.                                   and assertion that every bit returns within
+      issue.                                                                                                seven cycles.
 5     A checkpoint is freed twice, by a correct     High      A checkpoint covers its conditional branches  Not yet covered. Planned: checkpoint unit
       resolution of the trace's indirect jump and             and a trace-ending indirect jump, a repair    test of out-of-order exit resolution,
       again when its last uop commits. After a                at exit k drops the later exits, and the      assertion that all 16 checkpoints are free
@@ -86,16 +88,16 @@ No.   Failing case                                  Severity  Fix or reason for 
       the other thread cannot rename behind it.               all of it, counting the bundles in R1 to D,   long miss chain while the other thread's
                                                               and each bank keeps 6 entries per thread.     rename rate is measured, and a thread-select
                                                               Dispatch never stalls.                        unit test of the reservation.
-15    The LSQ's late wakeup for a missed load       High      A late wakeup comes no earlier than seven     Not yet covered. Planned: scheduler unit
-      arrives in the cycle of that load's cancel.             cycles after its uop's select, and this is    test with late wakeups exactly seven cycles
-      The cancel marks the tag busy again, the                asserted at the port.                         after select, and the port assertion.
-      wakeup is lost and the dependents wait
+15    The LSQ's late wakeup for a missed load       High      A late wakeup comes no earlier than seven     Both replay protocol models fail with late
+      arrives in the cycle of that load's cancel.             cycles after its uop's select, and this is    wakeups from select+3. Planned: scheduler
+      The cancel marks the tag busy again, the                asserted at the port.                         unit test with late wakeups exactly seven
+      wakeup is lost and the dependents wait                                                                cycles after select, and the port assertion.
       forever.
-16    A branch in a load's shadow resolves          High      A resolution comes no earlier than four       Not yet covered. Planned: top-level test of
-      mispredicted in the cycle of the cancel. The            cycles after select, so the cancel always     a load miss feeding a mispredicting branch
-      engine drops the resolution, but the front              comes first and the cluster never presents    with resolutions at the minimum latency, and
-      end has already redirected, so the two                  one for a cancelled uop. The drop stays as a  the port assertion.
-      follow different paths.                                 defence and the minimum is asserted.
+16    A branch in a load's shadow resolves          High      A resolution comes no earlier than four       Both replay protocol models fail with
+      mispredicted in the cycle of the cancel. The            cycles after select, so the cancel always     resolutions from select+3. Planned:
+      engine drops the resolution, but the front              comes first and the cluster never presents    top-level test of a load miss feeding a
+      end has already redirected, so the two                  one for a cancelled uop. The drop stays as a  mispredicting branch with resolutions at the
+      follow different paths.                                 defence and the minimum is asserted.          minimum latency, and the port assertion.
 17    A block cut by a mispredict on its first,     Medium    A block cut by a mispredicted branch is       Not yet covered. Planned: fill unit test of
       cold run is installed as a short trace.                 dropped. Only blocks whose uops all retired   a block cut by a mispredict, and the
       Trace-path uops are never captured, so the              are installed.                                trace-length check of the rename-rate

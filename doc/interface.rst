@@ -72,6 +72,8 @@ treq_ready      2      out  F1           Per thread, a request of that thread is
 tresp_valid     1      out  F2           Response to the request taken last cycle
 tresp_thread    1      out  F2           Thread of the request
 tresp_hit       1      out  F2           A trace hit, its line goes to the uop queue
+tresp_count     5      out  F2           Number of uops in the hit trace, valid with
+                                         ``tresp_hit``
 tresp_branches  2      out  F2           Conditional branches consumed by the hit
 tresp_indirect  1      out  F2           The hit trace ends in an indirect jump
 tresp_next_pc   39     out  F2           PC after the hit trace
@@ -370,6 +372,10 @@ load_bit_valid   4        The uop is a load and holds a poison bit
 load_bit         3:0      The load's own poison bit
 ===============  =======  =======================================================
 
+A source resolved from a trace-local producer (``SrcLocal``) carries valid and
+the producer's class in ``uop.src``, and its register number is not defined.
+Only its tag in ``src_tag`` is meaningful.
+
 2.4 Completion
 ==============
 
@@ -380,7 +386,7 @@ Field        Bits     Meaning
 ===========  =======  ===========================================================
 thread       95       Thread
 rob_id       94:87    ROB id
-poison       86:71    The uop's poison, with every bit cleared so far removed
+poison       86:71    The uop's poison as it stood in the previous cycle
 exception    70       The uop raised an exception
 cause        69:64    Exception cause
 tval         63:0     Exception value
@@ -397,7 +403,7 @@ Field         Bits   Meaning
 ============  =====  ============================================================
 rob_id        80:73  ROB id of the control transfer
 age           72:64  Age of the control transfer
-poison        63:48  Its poison, with every bit cleared so far removed
+poison        63:48  Its poison as it stood in the previous cycle
 ckpt          47:41  Checkpoint reference from the issue payload
 mispredict    40     Prediction was wrong (direction or target)
 taken         39     Resolved direction
@@ -435,10 +441,10 @@ Field    Bits   Meaning
 =======  =====  ==================================================================
 rob_id   64:57  ROB id
 pc       56:18  PC
-dst      17:11  Destination (``areg_ref_t``), valid only when renamed
+dst      17:11  Destination (``areg_ref_t``), valid only when a tag was allocated
 tag      10:2   Tag now mapped to the destination
-store    1      The uop is a store, AMO, LR or SC
-load     0      The uop is a load
+store    1      ``FuStore`` or ``FuAmo`` (store, AMO, LR, SC)
+load     0      ``FuLoad``
 =======  =====  ==================================================================
 
 The trap report (``trap_t``, 110 bits) has the following fields.
@@ -481,11 +487,12 @@ The full flush wins when both apply.
 A request that is not taken has no effect, and the front end holds it until it
 is taken unless a flush or a resolution of its thread redirects the front end.
 
-Every request taken in cycle c is answered in cycle c+1 with ``tresp_valid``.
-A hit puts the line into the thread's queue in the same cycle. On a miss the
-other response fields are zero and the block becomes outstanding. It stays
-outstanding until the decode lane carrying its ``dec_block_end`` is taken, and
-the thread's request ready can rise in the next cycle.
+Every request taken in cycle c is answered in cycle c+1 with ``tresp_valid``. A
+hit puts the line into the thread's queue in the same cycle. On a miss the other
+response fields are zero and the block becomes outstanding. ``treq_ready`` of
+the thread is low in the cycle in which the miss response is shown and stays low
+until the decode lane carrying the block's ``dec_block_end`` is taken. It can
+rise in the next cycle.
 
 3.2 Fill
 ========
@@ -506,13 +513,18 @@ following:
 * at most one control transfer, and only in the last valid lane,
 * ``dec_block_start`` on the first uop of each block and ``dec_block_end`` on
   its last, with blocks formed by the trace boundary rule,
-* in the smt2 build, a block only after the miss response of its trace request,
+* while the trace path is enabled (``RegCtrl`` bit 0 high), a block of a thread
+  only after that thread's miss response for it,
 * each serializing uop as a block of its own.
+
+With the trace path disabled, or in a front end that makes no trace request,
+groups can be sent at any time.
 
 ``dec_enable[k]`` is a power hint. It rises in the cycle after a miss response
 of thread k and falls after ``RegDecodeHyst`` consecutive hits of that thread.
-It is high after rst_n and always high in the lite build. A group is taken
-whenever its ready is high, whatever the enable shows.
+Its count of consecutive hits saturates at 255. rst_n sets the enable to 1, and
+it is always high in the lite build. A group is taken whenever its ready is
+high, whatever the enable shows.
 
 3.4 Issue, Poison and Execution
 ===============================
@@ -575,24 +587,25 @@ cycle is dropped, and the uop is reissued.
 3.6 Resolution
 ==============
 
-The cluster must present exactly one resolution for every conditional branch
-and indirect jump that is neither dropped nor squashed, on its thread's lane,
-no earlier than t+4 and no later than its completion. A direct jump has no
-resolution. ``ckpt`` must echo the issue payload. ``target`` is the PC at which
-the thread continues after the transfer, whichever the direction. A resolution
-is accepted when its poison does not meet ``poison_cancel`` and its uop is not
-squashed. An accepted mispredict starts a repair (``ckpt.valid`` high) or a
-walk (``ckpt.valid`` low). The front end redirects the thread in the
-resolution's own cycle and may present the correct-path trace request in that
-cycle.
+The cluster must present exactly one resolution for every conditional branch and
+indirect jump that is neither dropped nor squashed, on its thread's lane, no
+earlier than t+4. A direct jump has no resolution. ``ckpt`` must echo the issue
+payload. ``target`` is the PC at which the thread continues after the transfer,
+whichever the direction. A resolution is accepted when its poison does not meet
+``poison_cancel`` and its uop is not squashed. An accepted mispredict starts a
+repair (``ckpt.valid`` high) or a walk (``ckpt.valid`` low). The front end
+redirects the thread in the resolution's own cycle and may present the
+correct-path trace request in that cycle.
 
 3.7 Load Response and Late Wakeup
 =================================
 
-For every load issued on LDk in cycle t that is not dropped or squashed by
-cycle t+5, the LSQ must present ``ld_resp_valid[k]`` with its outcome in
-exactly cycle t+5. A load dropped or squashed before then gets no outcome and
-no completion.
+For every load issued on LDk in cycle t that is not dropped or squashed by cycle
+t+5, the LSQ must present ``ld_resp_valid[k]`` with its outcome in exactly cycle
+t+5. A load dropped or squashed before then gets no outcome and no completion.
+The LSQ must answer a reissued load with a hit or a miss after a bounded number
+of conflicts, because the reissue bound of the Dschubba-SMT Engine
+Specification, section 7.7, relies on it.
 
 A late wakeup names a destination tag that becomes ready. A dependent can be
 selected from the next cycle. It must come no earlier than t+7 after its uop's
@@ -619,9 +632,11 @@ the LSQ returns none for entries allocated before the reset.
 
 A commit group holds one to six uops of ``commit_thread`` in program order from
 lane 0. The LSQ releases committed stores on it. A commit group ends before an
-uncompleted or excepting uop and after a serializing uop. At most one trap is
-reported per cycle, in the cycle in which the thread is flushed (``flush_all``
-high). Older uops of that thread commit in earlier cycles or in the trap cycle.
+uncompleted or excepting uop and after a serializing uop. A conditional branch
+or an indirect jump counts as completed only when its resolution has also
+arrived. At most one trap is reported per cycle, in the cycle in which the
+thread is flushed (``flush_all`` high). Older uops of that thread commit in
+earlier cycles or in the trap cycle.
 
 Flushes are signalled as the following table shows, with b the mispredicted
 branch's age. After a flush in cycle f the neighborhood must send no
@@ -638,7 +653,8 @@ Serializing commit            commit     1      zero         Next sequential PC
 rst_n low                     every      1      zero         zero
 ============================  =========  =====  ===========  ==================
 
-The "ROB head" row applies until one-cycle repair and the walk are built. In
+The "ROB head" row applies until one-cycle repair and the walk are built, and
+its refetch PC is the target of the thread's oldest mispredicting resolution. In
 every full flush of cycle f the thread's request and decode readies are low in
 cycle f, and requests and groups of the thread taken in cycle f or earlier are
 discarded.
@@ -731,8 +747,10 @@ word returns that latch, so software reads a low word and then the high word of
 the same counter. The latch resets to zero on presetn.
 
 Counters count while rst_n is high and ``FREEZE`` is low, and hold while rst_n
-is low. ``CLEAR`` sets every counter of both threads to zero. The counters are
-given in the following table.
+is low. An event is counted one cycle after it is presented, so a read returns
+it from the second cycle after the event. ``CLEAR`` sets every counter of both
+threads to zero and wins over a count in the same cycle. The counters are given
+in the following table.
 
 ==  ====================  =======  =======  ============================================
 k   Name                  Thr. 0   Thr. 1   Counts, per cycle for its thread
@@ -823,6 +841,7 @@ Two completion lanes for one ROB id            Illegal.
 Two late lanes for one tag                     Illegal.
 Dispatch write and broadcast of a source       The entry is written ready with the broadcast's poison.
 Dispatch and cancel of a source's poison       The entry is written not ready.
+Dispatch and clear of a source's poison        The entry is written with the bit removed.
 Dispatch and late wakeup of a source           The entry is written ready.
 Release and allocation on one free list        Both happen, and a released tag is allocatable from the
                                                next cycle.
@@ -836,8 +855,9 @@ Cap write below occupancy                      No flush. The thread is not selec
 Cap write and thread select                    The select uses the old cap, and the new cap applies
                                                from the next cycle.
 APB write and increment of one counter         The write has no effect and the increment happens.
-Counter clear and increment                    The clear wins. The counter reads zero afterwards and
-                                               that cycle's event is not counted.
+Counter clear and increment                    The clear wins. The counter reads zero afterwards, and
+                                               the event presented in the cycle before the clear is
+                                               not counted.
 Read of a low word while it increments         The read returns the value before the increment, and the
                                                latch takes the high word of that value.
 presetn and an APB access in one cycle         The access waits (pready low) and completes in the first

@@ -158,9 +158,10 @@ FuSys     11     System and fence operations (serializing)
 FuAmo     12     AMO, LR, SC (serializing)
 ========  =====  ================================================================
 
-Every uop also carries the fetch id (8 bits) that the front end gave its fetch
-block. The execution cluster finds the predicted target of an indirect jump
-through it.
+Every uop also carries a fetch id (8 bits), through which the execution cluster
+finds the predicted target of an indirect jump. A decode-path uop carries the
+fetch id of its decode lane, and a uop renamed from a trace line carries the
+fetch id of the trace request that delivered the line.
 
 3.2 Trace Boundary Rule
 =======================
@@ -299,16 +300,18 @@ for the branches it holds. When several ways hit, the way with the largest count
 wins, and among equal counts the lowest-numbered way. Only the hit way's six
 macros are enabled for F2, and none on a miss.
 
-In F2 the line is written into the thread's uop queue and the front end
-receives the response: hit or miss, the branches consumed, whether the trace
-ends in an indirect jump, and the next PC. For a trace that ends in an indirect
-jump, the next PC is the target the jump took when the trace was built, and the
-front end uses its own prediction for the jump.
+In F2 the line is written into the thread's uop queue and the front end receives
+the response: hit or miss and, for a hit, the number of uops, the branches
+consumed, whether the trace ends in an indirect jump, and the next PC. For a
+trace that ends in an indirect jump, the next PC is the target the jump took
+when the trace was built, and the front end uses its own prediction for the
+jump.
 
 The request port has a ready per thread. It is high only while the thread's
 queue can take a full line beyond the lines already in F1 and F2, and only while
 none of the thread's decode blocks is outstanding. A block is outstanding from
-its miss response until the decode lane that carries its block end is taken.
+the cycle of its miss response up to the cycle in which the decode lane that
+carries its block end is taken.
 This keeps a hit from overtaking a decode block of the same thread. The lookup
 port takes one request a cycle.
 
@@ -327,9 +330,11 @@ enables stay high.
 A decode group holds one to four uops of one thread in lanes 0 upwards, with one
 context. It holds at most one control transfer, and only as its last uop. The
 front end marks the first and the last uop of each decode block. A block obeys
-the trace boundary rule and can span several groups. In the smt2 build the front
-end presents a trace request at every block start and delivers the block on the
-decode port only after that request's miss response.
+the trace boundary rule and can span several groups. While the trace path is
+enabled, the front end presents a trace request at every block start and
+delivers the block on the decode port only after that request's miss response.
+With the trace path disabled, or in a front end that makes no trace request,
+decode groups can be sent at any time.
 
 4.3 Trace Build
 ===============
@@ -469,10 +474,11 @@ FP free list              64 tags, base+32 to base+95 in ascending order
 dsc_ckpt holds 16 checkpoints per thread. In R1 a checkpoint is taken at every
 trace start whose trace holds a conditional branch or ends in an indirect jump,
 and at every decode-group conditional branch or indirect jump, while one is
-free. A bundle that holds two such trace starts takes two. When none is free,
-rename goes on without one. The checkpoint reference (id and exit index) travels
-with the control-transfer uop to its issue port and comes back on the
-resolution lane.
+free. A trace with no conditional branch and no ending indirect jump takes no
+checkpoint. A bundle that holds two trace starts that need one takes two. When
+none is free, rename goes on without one. The checkpoint reference (id and exit
+index) travels with the control-transfer uop to its issue port and comes back on
+the resolution lane.
 
 A trace checkpoint holds the following:
 
@@ -566,8 +572,11 @@ uop on the LSQ allocation port. A load takes a load credit. A store and an AMO,
 LR or SC take a store credit and are announced as stores. A source whose
 producer broadcasts in the dispatch cycle is written ready with the broadcast's
 poison. Every uop carries a 9-bit age that orders it against other uops of its
-thread, so that each unit can squash the younger uops of one thread. At most
-224 uops of a thread are in flight, so the wrapping age compares without
+thread, so that each unit can squash the younger uops of one thread. Each
+dispatched uop takes the next age of its thread, so ages are consecutive in
+program order. The age counter of a thread is set to 0 by rst_n and is not reset
+by a flush, so the first uop after a flush continues from the last age given. At
+most 224 uops of a thread are in flight, so the wrapping age compares without
 ambiguity.
 
 7.2 Banks and Ports
@@ -633,48 +642,64 @@ presented on the load-response port in t+5, and the poison port carries the
 resulting clear or cancel in t+6, which acts in t+6. Dependents selected in t+3
 to t+5, and their own dependents in that window, form the load's shadow.
 
-dsc_replay gives each load one bit of a 16-bit poison vector at select (cycle
+dsc_replay gives each load one bit of the 16-bit poison vector at select (cycle
 t). The bit is freed when the load's outcome acts (t+6), or in the cycle in
 which the load itself is cancelled or squashed, and can be given to another load
-from the next cycle. Two load ports hold a bit for at most seven cycles each, so
-at most 14 bits are in use and a load never waits for a bit.
+from the next cycle. A conflicted load returns to waiting in t+6 and can be
+selected again in that cycle with a new bit, while its old bit is reusable from
+t+7. Each load port therefore holds at most ``LoadOutcomeLat`` + 2 = 7 bits, so
+the two ports use at most 14 bits and a load never waits for a bit.
 
 A broadcast carries the union of its uop's source poisons, plus its own bit for
 a load. Each scheduler operand keeps the poison of its producer. The ready table
 keeps, beside each tag's ready bit, the poison of the broadcast that set it, so
 that a uop dispatched during a load's shadow inherits the load's poison. An
 entry selected with nonzero poison stays allocated until its poison clears. A
-load's entry stays allocated until its outcome acts.
+load's entry also stays allocated until its outcome acts, and a missed load
+keeps its entry until its fill.
 
 7.5 Clear and Cancel
 ====================
 
 Each cycle dsc_replay presents the bits resolved in the previous cycle on the
 poison port, as a clear mask for hits and a cancel mask for misses and
-conflicts. A bit appears in at most one mask, once per allocation.
+conflicts. A bit appears in at most one mask, once per allocation. Both masks
+act in the cycle in which they are presented.
 
 On a clear the bit is removed from every scheduler entry, every ready-table
 poison and every in-flight uop. The execution cluster removes it from its own
-in-flight uops in the same cycle.
+in-flight uops in the same cycle. The issue poison of a uop selected in that
+cycle excludes the cleared bits, so that no uop carries a bit after the bit is
+freed.
 
 On a cancel the following happens in the same cycle:
 
 * the execution cluster drops every in-flight uop whose poison holds the bit,
   and never reports its completion, resolution, load outcome or late wakeup,
+* a uop whose operand poison holds the bit is not selected,
 * scheduler entries whose poison holds the bit return to waiting, and their
   poisoned operands become not ready,
 * every tag whose ready poison holds the bit, the load's own destination
   included, is marked busy,
-* every broadcast already reserved by a cancelled uop is killed,
+* every broadcast reserved by a cancelled uop is killed, including a broadcast
+  due in the cancel cycle itself (a multiply selected in t+4 broadcasts in t+6),
 * the bit of every load cancelled by it is freed.
 
-A missed load completes later from the LSQ, which wakes its destination through
-the late-wakeup port. A conflicted load stays in its entry and reissues. The
-LSQ gives a load that is cancelled or squashed no outcome and no completion.
+Within one cycle the ready table applies the cancel first, then the clear, then
+the cycle's broadcasts with their poison, and last the late wakeups with zero
+poison. Dispatch reads the result of all four.
 
-A resolution carries the branch's poison, and a completion carries the uop's
-poison. A resolution or a completion whose poison meets a cancel in its own
-cycle is dropped.
+A missed load completes later from the LSQ, which wakes its destination through
+the late-wakeup port. A conflicted load stays in its entry and reissues. The LSQ
+gives a load that is cancelled or squashed no outcome and no completion, and
+answers a reissued load with a hit or a miss after a bounded number of
+conflicts.
+
+A mispredicting resolution presented in cycle 0 squashes the younger uops in
+cycle 1. Outcomes of squashed loads presented in cycle 0 still drive the masks
+in cycle 1, which is harmless. Reports and late wakeups of squashed uops are
+ignored in cycle 1, and the bits of squashed loads are freed in cycle 1. Every
+other flush treats its own cycle as cycle 1.
 
 7.6 Report Latencies
 ====================
@@ -688,25 +713,42 @@ t+6.
 Report            Minimum  Reason
 ================  =======  ==========================================================
 Completion        u+3      The cancel reaches every shadow uop no later than its
-                           completion. A completion in the cancel cycle is dropped.
-Resolution        u+4      The cancel always comes first, so the cluster never
-                           presents a resolution that the engine drops, and the
-                           front end never follows a misprediction that the
-                           engine ignored.
-Late wakeup       u+7      A late wakeup never meets the cancel of the same tag,
-                           which would mark the tag busy again and lose the wakeup.
+                           completion, and a completion in the cancel cycle is
+                           dropped.
+Resolution        u+4      The front end follows every resolution it receives, so a
+                           resolution must come after the outcomes in its poison.
+Late wakeup       u+7      The ready table takes every late wakeup, so a late wakeup
+                           must come after the outcomes in its poison, and a missed
+                           load's fill after its own cancel.
 ================  =======  ==========================================================
 
-A control transfer's resolution comes no later than its completion, so that a
-branch never commits before it resolves.
+The cluster presents each report with the uop's poison as it stood in the
+previous cycle. The engine drops a completion whose poison meets the cancel mask
+of its cycle, and drops a resolution likewise. A resolution or a late wakeup is
+never dropped by the front end or the ready table, so neither may be presented
+before the cycle after the last outcome in its poison acts. The minimums
+``ResolveMinLat`` = 4 and ``LateWakeMinLat`` = 7 guarantee this, and a missed
+load's fill comes no earlier than t+7.
+
+A control transfer (``FuBr``, ``FuJal``, ``FuJalr``) completes on its lane like
+any other uop, with the completion timing of the Dschubba-SMT Interface
+Specification, section 3.5. A conditional branch or an indirect jump also
+resolves on its thread's resolution lane, no earlier than u+4.
 
 7.7 Reissue Bound and Replay Throttle
 =====================================
 
-A cancelled uop whose operands are all ready again is reissued within 48 cycles
-(twice the bank size). Under oldest-first select at most 23 older candidates
-compete for its port, each taking a cycle, and reservation collisions take at
-most as many again.
+A cancelled uop of a thread that is not demoted is selected again within 2 x
+(``BankEntries`` - 1) + LatMax cycles of the cycle in which its operands are all
+ready again, where LatMax is the longest fixed latency on its port. This gives
+at most 49 cycles on banks 0 to 2 and 50 on bank 3, and 50 cycles is the bound
+of the specification. Under oldest-first select at most 23 older candidates
+compete for the port. If each took the port once in the window, the bound would
+be ``BankEntries`` + LatMax - 1, but a competitor can itself be cancelled and
+reissue once in the window, which gives the larger figure. A uop of a demoted
+thread is bounded by the same figure, counted from the end of its demotion
+window. The bound relies on the LSQ answering a reissued load with a hit or a
+miss after a bounded number of conflicts.
 
 dsc_replay counts, per thread, the load outcomes that cancel (miss or conflict)
 over consecutive windows of ``RegReplayWin`` cycles starting after reset. A
@@ -722,28 +764,40 @@ effect at the start of the next window.
 =================
 
 The ROB holds 224 entries as 56 rows of 4. A ROB id is {row, column}, 6 bits
-above 2. A thread fills its tail row before it takes a free row, and a row
-returns to the shared pool when its last uop commits or is squashed. A partly
-committed head row and a partly filled tail row per thread strand at most 12
-entries, and the caps count whole rows. Each entry holds completion and
-exception state, PC, destination class, architectural register and tag,
-previous tag, checkpoint reference, and the flags for control, load, store and
-serializing uops.
+above 2. A thread fills its tail row before it takes a free row. A row returns
+to the shared pool in the cycle in which the commit of its column 3 appears on
+the commit port, or when its uops are squashed. After a full flush the thread
+starts a new row at column 0. A partly committed head row and a partly filled
+tail row per thread strand at most 12 entries, and the caps count whole rows.
+Each entry holds completion and exception state, PC, destination class,
+architectural register and tag, previous tag, checkpoint reference, and the
+flags for control, load, store and serializing uops.
 
 8.2 Commit and Release
 ======================
 
 A thread is ready to commit when its oldest uop has completed and no walk of
 that thread is running. Each cycle one ready thread commits up to six of its
-oldest completed uops, alternating between the threads when both are ready. A
-commit group ends before a uop that is not complete or holds an exception, and
-after a serializing uop.
+oldest completed uops. When both threads are ready, the thread that did not
+commit or trap last goes first. A commit group ends before a uop that is not
+complete or holds an exception, and after a serializing uop. A conditional
+branch or an indirect jump is complete only when both its completion and its
+resolution have arrived.
+
+A completion is visible to commit two cycles after it is presented, and a
+resolution one cycle after. A commit group chosen in cycle c appears on the
+commit and trap ports, on the release to the free lists and on the event
+counters in cycle c+1, so a uop completed in cycle p appears on the commit port
+in p+3 at the earliest. A trap, a serializing commit or a mispredict at the ROB
+head flushes its thread in that same cycle c+1.
 
 For each committed destination the architectural map's previous tag is released
 to the thread's free list and the architectural map takes the new tag. When two
 uops of one commit group write the same register, the second releases the tag
-that the first installed. The commit port reports each committed uop to the
-execution cluster and the LSQ in program order.
+that the first installed. The release has one slot per commit lane (lane i in
+slot i), and the counts of the group's allocations per class advance the commit
+heads. The commit port reports each committed uop to the execution cluster and
+the LSQ in program order.
 
 8.3 Traps
 =========
@@ -755,7 +809,7 @@ and the trapping uop does not commit. In the trap cycle the trap port reports
 thread, PC, cause and value, and the thread is flushed from the trapping uop on
 in every unit. Its speculative map is loaded from the architectural map, its
 allocation heads from the commit heads, and its checkpoints are freed. The
-neighborhood vectors to its handler itself.
+neighborhood vectors to its handler from the trap report.
 
 8.4 Serializing Uops
 ====================
@@ -771,14 +825,17 @@ captured and pending trace (section 4.4) in the cycle they commit.
 8.5 Flushes
 ===========
 
-A flush squashes uops of one thread in every unit. A mispredict flushes the
-uops younger than the branch in cycle 1 of its repair or walk. A trap flushes
-every uop of the thread in the trap cycle, and a serializing uop flushes every
-younger uop in the cycle it commits, with the next sequential PC as refetch PC.
-While rst_n is low both threads are flushed in every cycle. The encoding of
-each cause on the flush port is given in the Dschubba-SMT Interface
-Specification, section 3.9, with the rules for requests and reports around a
-flush.
+A flush squashes uops of one thread in every unit. A mispredict flushes the uops
+younger than the branch in cycle 1 of its repair or walk. A trap flushes every
+uop of the thread in the trap cycle, and a serializing uop flushes every younger
+uop in the cycle it commits, with the next sequential PC as refetch PC. While
+rst_n is low both threads are flushed in every cycle. A bundle dispatched in its
+thread's flush cycle is discarded. The architectural map that a full flush loads
+includes the writes of the commit group shown in the same cycle.
+
+The encoding of each cause on the flush port is given in the Dschubba-SMT
+Interface Specification, section 3.9, with the rules for requests and reports
+around a flush.
 
 ========
 9 Resets
@@ -820,10 +877,22 @@ First cycle after presetn   pready is high. A transfer in its access phase in
 
 dsc_pm drives the decode enable per thread, a clock enable per scheduler bank,
 and clock enables for the trace-cache tag and fill logic. dsc_tc enables only
-the hit way's macros. The decode enable is high after reset and in the lite
-build. Clock gates sit behind the ``dsc_clock_gate`` wrapper and RAMs behind the
-``dsc_ram`` wrapper. Idle storage and comparators hold still: an empty bank, an
-unused way and the fill logic with no work receive no clock edge.
+the hit way's macros. The decode enable is set to 1 by rst_n and is always high
+in the lite build. Clock gates sit behind the ``dsc_clock_gate`` wrapper and
+RAMs behind the ``dsc_ram`` wrapper. Idle storage and comparators hold still: an
+empty bank, an unused way and the fill logic with no work receive no clock edge.
+
+The trace-cache tag and fill clock enables are high in the conditions given in
+the following table. Both are low in the lite build.
+
+=============  ==================================================================
+Enable         High
+=============  ==================================================================
+tc_clock_en    While rst_n is low, when ``treq_valid`` is high in this or the
+               last cycle, on a fill write and on an invalidate
+fill_clock_en  While rst_n is low, on a capture, a commit, a flush, an invalidate
+               or a fill write, and while the fill unit holds captured uops
+=============  ==================================================================
 
 =========================
 11 Correctness Invariants
@@ -870,11 +939,69 @@ Comparators enabled     under 40%       Average fraction of wakeup comparators e
 13 Replay Protocol Model
 ========================
 
-Two Murphi models, one of the load-outcome, clear and cancel messages and one of
-the scheduler and replay pipeline cycle by cycle, check poison-bit ownership,
-operand data, issue order and freedom from deadlock at the smallest size at
-which requests collide, and their results and what they leave out are recorded
-in this section.
+The replay protocol is checked by two Murphi models, which ``make model`` builds
+with rumur and runs outside CI. The message model holds the scheduler with
+replay, the LSQ and the execution cluster, which exchange load issue, outcome
+(hit, miss or conflict), clear and cancel, late wakeup, completion, resolution
+and flush. A message that a unit does not expect in its state is an error. The
+pipeline model follows, cycle by cycle, select, the speculative broadcast, the
+load shadow, outcome, cancel, reissue, the ready-table poison, reserved
+broadcasts, and the allocation and freeing of poison bits. The rules of sections
+7.4 to 7.7 are the ones the models hold.
+
+The models check the following properties:
+
+* no uop consumes the value of a missed load,
+* every uop completes once and retires once, in order,
+* every poison bit is freed,
+* every cancelled uop is reissued within the reissue bound,
+* every uop makes progress within 15 cycles of the oldest uop's dispatch, in the
+  models' configuration.
+
+The size of each model and the states it explores are given in the following
+table.
+
+========  ====  ======  =========  =============================================
+Model     Uops  Poison  States     Time base
+========  ====  ======  =========  =============================================
+Messages  4     2 bits  1,830,839  Message order stands for cycles
+Pipeline  5     4 bits  617,522    One step per cycle
+========  ====  ======  =========  =============================================
+
+Each variant in the following table restores an earlier timing or removes one
+fix of the Dschubba-SMT Design Review, and fails with the counterexample shown.
+Each counterexample is also planned as a directed test of the engine.
+
+=======================================  ======  ===========================================
+Variant                                  Row     Counterexample
+=======================================  ======  ===========================================
+Late wakeup from select+3, a missed      15      A tag is ready without the poison of the
+load's fill from t+6                             missed load (pipeline). The scheduler
+                                                 receives a late wakeup it does not expect
+                                                 (messages).
+Resolution from select+3                 16      A resolution is computed from a missed
+                                                 load's value (both).
+No poison in the ready table             1       A tag is ready without poison (both).
+Reserved broadcast not killed            2       A ready-table poison names a bit in use by
+                                                 another load (pipeline).
+Cancelled uop not dropped                3       An operand or an issued uop holds a freed
+                                                 bit (pipeline). A resolution is computed
+                                                 from a missed load's value (messages).
+Bit of a cancelled load not freed        4       A bit in use belongs to no load in flight
+                                                 (both).
+=======================================  ======  ===========================================
+
+The models leave out the following:
+
+* the second thread, and with it demotion, the second bank, the entry limit and
+  the bank share,
+* every port other than LD0, LD1, I0 and the branch port,
+* broadcast reservations on ports other than I0, completion-lane reservations
+  and the capacity of the late lanes,
+* more than 5 uops (pipeline) or 4 uops (messages), more than one conflict per
+  load and more than one mispredict,
+* fill delays other than 7 and 8 cycles,
+* checkpoints, the walk, traps, resets and stores.
 
 ========================
 14 Implementation Status
@@ -883,7 +1010,8 @@ in this section.
 The state of each feature is given in the following table. Until one-cycle
 repair and the walk are built, a mispredict is recovered when the branch reaches
 the ROB head: the branch commits, and the thread is flushed as for a serializing
-uop with the resolution target as refetch PC.
+uop, with the refetch PC given in the Dschubba-SMT Interface Specification,
+section 3.9.
 
 ==============================================  ===========================
 Feature                                         Status
