@@ -7,3 +7,8 @@ pm/dsc_pm_chk.sv
 rename/dsc_free_chk.sv
 rename/dsc_rat_chk.sv
 rename/dsc_ckpt_chk.sv
+sched/dsc_disp_chk.sv
+sched/dsc_sched_bank_chk.sv
+sched/dsc_sched_chk.sv
+sched/dsc_replay_chk.sv
+sched/dsc_backend_chk.sv

@@ -41,3 +41,11 @@ rename/dsc_free.sv
 rename/dsc_rat.sv
 rename/dsc_ckpt.sv
 rename/dsc_rename.sv
+sched/dsc_disp_ready.sv
+sched/dsc_disp.sv
+sched/dsc_sched_port.sv
+sched/dsc_sched_bank.sv
+sched/dsc_sched.sv
+sched/dsc_replay_throttle.sv
+sched/dsc_replay.sv
+sched/dsc_backend.sv

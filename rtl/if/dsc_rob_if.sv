@@ -38,11 +38,6 @@ interface dsc_rob_if;
       input  uops_held
   );
 
-  modport sched(
-      input head_valid,
-      input head_age
-  );
-
   modport rob(
       input  valid,
       input  thread,

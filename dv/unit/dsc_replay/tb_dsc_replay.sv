@@ -1,0 +1,337 @@
+// =============================================================================
+// tb_dsc_replay.sv : poison bit, clear and resolution filter testbench
+// =============================================================================
+
+module tb_dsc_replay;
+  import dsc_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset and design
+  // ===========================================================================
+
+  localparam int RandomCycles = 20000;
+  localparam int MaxCycles = 60000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  dsc_poison_if poison_bus ();
+  dsc_resolve_if resolve_bus ();
+  dsc_flush_if flush_bus ();
+  dsc_ctrl_if ctrl_bus ();
+  dsc_event_if event_bus ();
+
+  logic          [NumLoadPorts-1:0] ld_resp_valid;
+  load_outcome_e [NumLoadPorts-1:0] ld_resp;
+  logic          [  NumThreads-1:0] res_valid;
+  resolve_t      [  NumThreads-1:0] res;
+
+  dsc_replay u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .poison_if    (poison_bus.replay),
+      .resolve_if   (resolve_bus.replay),
+      .flush_if     (flush_bus.unit),
+      .ctrl_if      (ctrl_bus.unit),
+      .event_if     (event_bus.replay),
+      .ld_resp_valid(ld_resp_valid),
+      .ld_resp      (ld_resp),
+      .res_valid    (res_valid),
+      .res          (res)
+  );
+
+  // Demotion logic on its own, fed with replay counts directly
+  logic [NumThreads-1:0][1:0] throttle_replays;
+  logic [          15:0]      throttle_threshold;
+  logic [          15:0]      throttle_window;
+  logic [NumThreads-1:0]      throttle_demote;
+
+  dsc_replay_throttle u_throttle (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .replays  (throttle_replays),
+      .threshold(throttle_threshold),
+      .window   (throttle_window),
+      .demote   (throttle_demote)
+  );
+
+  // ===========================================================================
+  // Model
+  // ===========================================================================
+
+  typedef struct {
+    longint  due;
+    int      port;
+    int      bit_id;
+    thread_t thread;
+    age_t    age;
+  } load_t;
+
+  load_t   loads          [          $];
+  bit      busy           [PoisonWidth];
+  poison_t clear_next;
+  longint  cyc;
+  int      errors;
+  string   first_error;
+  int      clears;
+  int      squashed_loads;
+
+  // Throttle model
+  int      window_cycle;
+  int      window_count   [ NumThreads];
+  bit      demoted        [ NumThreads];
+
+  function automatic void fail(string what);
+    if (errors == 0) first_error = $sformatf("cycle %0d: %s", cyc, what);
+    errors++;
+    if (errors < 10) $display("ERROR cycle %0d: %s", cyc, what);
+  endfunction
+
+  function automatic int offered(int port);
+    for (int b = port * 8; b < port * 8 + 8; b++) begin
+      if (!busy[b]) return b;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit squashes(thread_t thread, age_t age);
+    age_t diff;
+    if (!flush_bus.valid[thread]) return 1'b0;
+    if (flush_bus.all[thread]) return 1'b1;
+    diff = flush_bus.age[thread] - age;
+    return !((diff != 0) && !diff[AgeWidth-1]);
+  endfunction
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  bit      rst_next;
+  bit      random_on;
+  int      load_rate = 60;
+  thread_t next_thread;
+  age_t    next_age       [NumThreads];
+
+  task automatic step();
+    poison_t exp_clear;
+    int      sel_bit   [NumLoadPorts];
+    @(negedge clk);
+    rst_n = rst_next;
+
+    // Flush
+    flush_bus.valid = '0;
+    flush_bus.all = '0;
+    flush_bus.age = '0;
+    flush_bus.invalidate = 1'b0;
+    flush_bus.arch_map = '0;
+    flush_bus.oldest_valid = '0;
+    flush_bus.oldest_age = '0;
+    if (!rst_n) begin
+      flush_bus.valid = '1;
+      flush_bus.all   = '1;
+    end else if (random_on && $urandom_range(0, 99) < 3) begin
+      int t = $urandom_range(0, 1);
+      flush_bus.valid[t] = 1'b1;
+      flush_bus.all[t]   = $urandom_range(0, 3) == 0;
+      flush_bus.age[t]   = next_age[t] - age_t'($urandom_range(0, 12));
+    end
+
+    // Outcomes of loads selected five cycles ago, none for a load squashed earlier
+    ld_resp_valid = '0;
+    ld_resp = '0;
+    foreach (loads[k]) begin
+      if (loads[k].due == cyc) ld_resp_valid[loads[k].port] = 1'b1;
+    end
+
+    // Loads selected this cycle on the bits offered
+    #1;
+    for (int port = 0; port < NumLoadPorts; port++) begin
+      int b = offered(port);
+      sel_bit[port] = b;
+      if (poison_bus.bit_ready[port] !== (b >= 0)) fail($sformatf("bit ready of LD%0d", port));
+      else if (b >= 0 && int'(poison_bus.bit_id[port]) != b)
+        fail($sformatf("LD%0d offered bit %0d, model %0d", port, poison_bus.bit_id[port], b));
+      poison_bus.load_select[port] = 1'b0;
+      poison_bus.load_thread[port] = '0;
+      poison_bus.load_age[port] = '0;
+      if (rst_n && random_on && b >= 0 && $urandom_range(0, 99) < load_rate) begin
+        thread_t t = thread_t'($urandom_range(0, 1));
+        if (!flush_bus.valid[t]) begin
+          poison_bus.load_select[port] = 1'b1;
+          poison_bus.load_thread[port] = t;
+          poison_bus.load_age[port] = next_age[t];
+          next_age[t]++;
+        end
+      end
+    end
+
+    // Resolutions pass unless their poison meets this cycle's cancel
+    for (int t = 0; t < NumThreads; t++) begin
+      res_valid[t] = rst_n && $urandom_range(0, 3) == 0;
+      res[t] = '0;
+      res[t].rob_id = rob_id_t'($urandom);
+      res[t].poison = poison_t'($urandom);
+      res[t].target = pc_t'($urandom);
+      res[t].mispredict = $urandom_range(0, 1);
+    end
+    ctrl_bus.replay_threshold = 16'd16;
+    ctrl_bus.replay_window = 16'd1024;
+
+    #1;
+    exp_clear = rst_n ? clear_next : '0;
+    if (poison_bus.clear !== exp_clear)
+      fail($sformatf("clear %h, model %h", poison_bus.clear, exp_clear));
+    if (poison_bus.cancel !== '0) fail("cancel without a miss");
+    if (poison_bus.demote !== '0) fail("demotion without replays");
+    for (int t = 0; t < NumThreads; t++) begin
+      bit exp_valid = res_valid[t] && (res[t].poison & poison_bus.cancel) == '0;
+      if (resolve_bus.valid[t] !== exp_valid || (exp_valid && resolve_bus.res[t] !== res[t]))
+        fail($sformatf("resolution of thread %0d", t));
+    end
+    if (poison_bus.clear != '0) clears++;
+
+    @(posedge clk);
+
+    // Bits whose clear acted this cycle are free from the next
+    for (int b = 0; b < PoisonWidth; b++) begin
+      if (exp_clear[b] || !rst_n) busy[b] = 1'b0;
+    end
+    clear_next = '0;
+    begin
+      load_t kept[$];
+      foreach (loads[k]) begin
+        if (!rst_n) begin
+          busy[loads[k].bit_id] = 1'b0;
+        end else if (squashes(loads[k].thread, loads[k].age)) begin
+          busy[loads[k].bit_id] = 1'b0;
+          squashed_loads++;
+        end else if (loads[k].due == cyc) begin
+          clear_next[loads[k].bit_id] = 1'b1;
+        end else begin
+          kept.push_back(loads[k]);
+        end
+      end
+      loads = kept;
+    end
+    for (int port = 0; port < NumLoadPorts; port++) begin
+      if (poison_bus.load_select[port]) begin
+        int b = sel_bit[port];
+        busy[b] = 1'b1;
+        loads.push_back('{cyc + LoadOutcomeLat, port, b, poison_bus.load_thread[port],
+                        poison_bus.load_age[port]});
+      end
+    end
+    for (int t = 0; t < NumThreads; t++) begin
+      if (flush_bus.valid[t] && !flush_bus.all[t]) next_age[t] = flush_bus.age[t];
+    end
+    cyc++;
+  endtask
+
+  task automatic apply_reset(int cycles);
+    rst_next = 1'b0;
+    repeat (cycles) step();
+    loads.delete();
+    foreach (busy[b]) busy[b] = 1'b0;
+    clear_next = '0;
+    rst_next   = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Demotion by window and threshold
+  // ===========================================================================
+
+  task automatic throttle_case(int window, int threshold, int rate);
+    throttle_window = 16'(window);
+    throttle_threshold = 16'(threshold);
+    window_cycle = 0;
+    foreach (window_count[t]) window_count[t] = 0;
+    foreach (demoted[t]) demoted[t] = 1'b0;
+    rst_next = 1'b0;
+    step();
+    rst_next = 1'b1;
+    for (int k = 0; k < 6 * window + 20; k++) begin
+      @(negedge clk);
+      rst_n = rst_next;
+      for (int t = 0; t < NumThreads; t++) begin
+        throttle_replays[t] = ($urandom_range(0, 99) < rate * (t + 1)) ? 2'($urandom_range(1, 2)) :
+            2'd0;
+      end
+      #1;
+      for (int t = 0; t < NumThreads; t++) begin
+        if (throttle_demote[t] !== demoted[t])
+          fail($sformatf("thread %0d demotion %0b, model %0b", t, throttle_demote[t], demoted[t]));
+      end
+      @(posedge clk);
+      for (int t = 0; t < NumThreads; t++) window_count[t] += int'(throttle_replays[t]);
+      if (window_cycle == window - 1 || window <= 1) begin
+        for (int t = 0; t < NumThreads; t++) begin
+          demoted[t] = window_count[t] > threshold;
+          window_count[t] = 0;
+        end
+        window_cycle = 0;
+      end else begin
+        window_cycle++;
+      end
+    end
+    throttle_replays = '0;
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    cyc = 0;
+    clears = 0;
+    squashed_loads = 0;
+    clear_next = '0;
+    foreach (busy[b]) busy[b] = 1'b0;
+    foreach (next_age[t]) next_age[t] = '0;
+    throttle_replays = '0;
+    throttle_threshold = 16'd16;
+    throttle_window = 16'd1024;
+    poison_bus.load_select = '0;
+    random_on = 1'b0;
+    apply_reset(3);
+
+    // A load in the first cycle after reset
+    random_on = 1'b1;
+    load_rate = 100;
+    repeat (20) step();
+
+    // Random loads with flushes, back-to-back selects and a reset in mid-traffic
+    for (int k = 0; k < RandomCycles; k++) begin
+      if (k % 2000 == 0) load_rate = (k % 4000 == 0) ? 100 : 40;
+      if (k == RandomCycles / 2) apply_reset(2);
+      step();
+    end
+    random_on = 1'b0;
+    repeat (10) step();
+
+    throttle_case(40, 10, 20);
+    throttle_case(1, 0, 30);
+    throttle_case(17, 3, 5);
+
+    $display("%0d cycles with a clear, %0d loads squashed", clears, squashed_loads);
+    if (errors == 0) begin
+      $display("PASS tb_dsc_replay");
+      $finish;
+    end else begin
+      $display("FAIL tb_dsc_replay: %s (%0d errors)", first_error, errors);
+      $fatal(1);
+    end
+  end
+
+  initial begin
+    #(10 * MaxCycles);
+    $display("FAIL tb_dsc_replay: watchdog");
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,1264 @@
+// =============================================================================
+// tb_dsc_sched.sv : scheduler testbench against a select model
+// =============================================================================
+
+module tb_dsc_sched;
+  import dsc_pkg::*;
+
+  // ===========================================================================
+  // Clock, reset and design
+  // ===========================================================================
+
+  localparam int MaxCycles = 40000;
+  localparam int RandomCycles = 8000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  dsc_sched_if sched_bus ();
+  dsc_wake_if wake_bus ();
+  dsc_poison_if poison_bus ();
+  dsc_flush_if flush_bus ();
+  dsc_event_if event_bus ();
+
+  logic       [NumIssuePorts-1:0] iss_valid;
+  issue_t     [NumIssuePorts-1:0] iss;
+  logic       [ NumLateLanes-1:0] late_valid;
+  late_wake_t [ NumLateLanes-1:0] late;
+
+  dsc_sched u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sched_if  (sched_bus.sched),
+      .wake_if   (wake_bus.sched),
+      .poison_if (poison_bus.sched),
+      .flush_if  (flush_bus.unit),
+      .event_if  (event_bus.sched),
+      .iss_valid (iss_valid),
+      .iss       (iss),
+      .late_valid(late_valid),
+      .late      (late)
+  );
+
+  class model_c;
+
+    // Coverage of the random run
+    int held_count;
+    int issue_count;
+    int late_spread = 5;
+    int flush_count;
+    int peak_entries;
+
+    // Values driven into the design
+    bit rst;
+    logic [NumLateLanes-1:0] late_valid_v;
+    late_wake_t [NumLateLanes-1:0] late_v;
+    poison_t out_clear;
+    logic [NumLoadPorts-1:0] out_bit_ready;
+    poison_id_t [NumLoadPorts-1:0] out_bit_id;
+    logic [NumThreads-1:0] out_flush_valid;
+    logic [NumThreads-1:0] out_flush_all;
+    age_t [NumThreads-1:0] out_flush_age;
+    logic [NumThreads-1:0] out_flush_oldest_valid;
+    age_t [NumThreads-1:0] out_flush_oldest_age;
+    logic [BundleWidth-1:0] out_w_valid;
+    logic [BundleWidth-1:0][1:0] out_w_bank;
+    sched_write_t [BundleWidth-1:0] out_w_entry;
+
+    // Values seen at the design's outputs
+    logic [NumIssuePorts-1:0] d_iss_valid;
+    issue_t [NumIssuePorts-1:0] d_iss;
+    logic [NumWakeBuses-1:0] d_bus_valid;
+    ptag_t [NumWakeBuses-1:0] d_bus_tag;
+    poison_t [NumWakeBuses-1:0] d_bus_poison;
+    logic [NumLoadPorts-1:0] d_load_select;
+    logic [NumBanks-1:0][NumThreads-1:0][BankIndexWidth-1:0] d_count;
+    logic [NumThreads-1:0][8:0] d_comparators;
+
+    // ===========================================================================
+    // Rules, written from the specification
+    // ===========================================================================
+
+    function automatic int bank_of(fu_e fu, int alu_bank);
+      case (fu)
+        FuAlu:                             return alu_bank;
+        FuMul, FuDiv:                      return 0;
+        FuBr, FuJal, FuJalr, FuCsr, FuSys: return 1;
+        FuLoad, FuStore, FuAmo:            return 2;
+        default:                           return 3;
+      endcase
+    endfunction
+
+    function automatic int port_bank(int port);
+      return (port < 2) ? 0 : (port < 4) ? 1 : (port < 7) ? 2 : 3;
+    endfunction
+
+    function automatic bit port_takes(int port, fu_e fu);
+      case (port)
+        0:       return fu inside {FuAlu, FuMul};
+        1:       return fu inside {FuAlu, FuDiv};
+        2:       return fu == FuAlu;
+        3:       return fu inside {FuAlu, FuBr, FuJal, FuJalr, FuCsr, FuSys};
+        4, 5:    return fu == FuLoad;
+        6:       return fu inside {FuStore, FuAmo};
+        7:       return fu == FuFpu;
+        default: return fu inside {FuFpu, FuFdiv};
+      endcase
+    endfunction
+
+    function automatic bit late_fu(fu_e fu);
+      return fu inside {FuDiv, FuFdiv, FuAmo};
+    endfunction
+
+    // Broadcast and completion offsets from select
+    function automatic int bcast_at(fu_e fu);
+      case (fu)
+        FuMul, FuLoad: return 2;
+        FuFpu:         return 3;
+        default:       return 0;
+      endcase
+    endfunction
+
+    function automatic int comp_at(fu_e fu);
+      case (fu)
+        FuLoad:  return 6;
+        FuFpu:   return 4;
+        default: return 3;
+      endcase
+    endfunction
+
+    function automatic bit serial_fu(fu_e fu);
+      return fu inside {FuCsr, FuSys, FuAmo};
+    endfunction
+
+    function automatic bit squashes(logic [1:0] fvalid, logic [1:0] fall, age_t fage0, age_t fage1,
+                                    thread_t thread, age_t age);
+      age_t fage;
+      age_t diff;
+      fage = thread ? fage1 : fage0;
+      diff = fage - age;
+      if (!fvalid[thread]) return 1'b0;
+      if (fall[thread]) return 1'b1;
+      // flush age younger than the uop means the uop survives
+      return !((diff != 0) && !diff[AgeWidth-1]);
+    endfunction
+
+    // ===========================================================================
+    // Model state
+    // ===========================================================================
+
+    typedef struct {
+      longint    seq;
+      int        bank;
+      thread_t   thread;
+      age_t      age;
+      rob_id_t   rob_id;
+      fu_e       fu;
+      ptag_ref_t src[NumSrcs];
+      ptag_ref_t dst;
+      bit        ready[NumSrcs];
+      poison_t   poison[NumSrcs];
+      bit        issued;
+      bit        own_valid;
+      int        own_bit;
+    } entry_t;
+
+    typedef struct {
+      longint  due;
+      int      port;
+      thread_t thread;
+      age_t    age;
+      ptag_t   tag;
+      poison_t poison;
+    } bcast_t;
+
+    typedef struct {
+      longint  due;
+      thread_t thread;
+      age_t    age;
+      ptag_t   tag;
+    } late_t;
+
+    typedef struct {
+      longint  due;
+      int      bit_id;
+      thread_t thread;
+      age_t    age;
+    } load_t;
+
+    typedef struct {
+      thread_t thread;
+      age_t    age;
+      bit      done;
+    } rob_t;
+
+    typedef struct {
+      fu_e       fu;
+      int        bank;
+      ptag_ref_t src[NumSrcs];
+      ptag_ref_t dst;
+    } plan_t;
+
+    entry_t        ents                  [            $];
+    bcast_t        bcasts                [            $];
+    late_t         lates                 [            $];
+    load_t         loads                 [            $];
+    rob_t          robq                  [   NumThreads]          [$];
+    plan_t         plans                 [   NumThreads]          [$];
+
+    bit            bcast_busy            [NumIssuePorts][longint];
+    bit            comp_busy             [NumIssuePorts][longint];
+
+    bit            tag_ready             [      NumTags];
+    poison_t       tag_poison            [      NumTags];
+    bit            tag_inflight          [      NumTags];
+
+    bit            bit_busy              [  PoisonWidth];
+    age_t          next_age              [   NumThreads];
+    longint        seq_next;
+    int            rob_next;
+    longint        cyc;
+    int            errors;
+    string         first_error;
+
+    // Per-cycle inputs and expectations
+    poison_t       cur_clear;
+    logic    [1:0] cur_fvalid;
+    logic    [1:0] cur_fall;
+    age_t          cur_fage              [   NumThreads];
+    logic    [1:0] cur_demote;
+    logic    [1:0] cur_head_valid;
+    age_t          cur_head_age          [   NumThreads];
+
+    int            sel_entry             [NumIssuePorts];
+    poison_t       sel_poison            [NumIssuePorts];
+    int            sel_bit               [NumIssuePorts];
+    bit            exp_bus_valid         [ NumWakeBuses];
+    ptag_t         exp_bus_tag           [ NumWakeBuses];
+    poison_t       exp_bus_poison        [ NumWakeBuses];
+
+    // Issue log by ROB id, for the directed checks
+    longint        issued_at[int];
+    int            issued_port[int];
+
+    // Comparator expectation, one cycle behind
+    int            exp_comparators       [   NumThreads];
+    bit            exp_comparators_valid;
+
+    // Stimulus controls
+    bit            random_on;
+    bit            full_bundles;
+    int            flush_rate;
+    int            dispatch_rate;
+    bit            bcast_seen            [NumIssuePorts];
+
+    function automatic void fail(string what);
+      if (errors == 0) first_error = $sformatf("cycle %0d: %s", cyc, what);
+      errors++;
+      if (errors < 10) $display("ERROR cycle %0d: %s", cyc, what);
+    endfunction
+
+    function automatic int tag_slot(ptag_t tag);
+      return tag.fp ? NumIntPregs + int'(tag.idx) : int'(tag.idx);
+    endfunction
+
+    // ===========================================================================
+    // Model select
+    // ===========================================================================
+
+    function automatic bit all_ready(int i);
+      for (int s = 0; s < NumSrcs; s++) begin
+        if (ents[i].src[s].valid && !ents[i].ready[s]) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function automatic poison_t union_poison(int i);
+      poison_t p = '0;
+      for (int s = 0; s < NumSrcs; s++) begin
+        if (ents[i].src[s].valid) p |= ents[i].poison[s];
+      end
+      return p;
+    endfunction
+
+    function automatic bit eligible(int i, int port);
+      fu_e fu = ents[i].fu;
+      if (ents[i].bank != port_bank(port) || ents[i].issued || !all_ready(i)) return 1'b0;
+      if (!port_takes(port, fu)) return 1'b0;
+      if (!late_fu(fu)) begin
+        if (bcast_busy[port].exists(cyc + bcast_at(fu))) return 1'b0;
+        if (comp_busy[port].exists(cyc + comp_at(fu))) return 1'b0;
+      end
+      if (serial_fu(
+              fu
+          ) && !(cur_head_valid[ents[i].thread] && cur_head_age[ents[i].thread] == ents[i].age))
+        return 1'b0;
+      if (squashes(cur_fvalid, cur_fall, cur_fage[0], cur_fage[1], ents[i].thread, ents[i].age))
+        return 1'b0;
+      if (!rst) return 1'b0;
+      return 1'b1;
+    endfunction
+
+    // Non-demoted threads first, then dispatch order
+    function automatic bit goes_first(int a, int b);
+      bit da = cur_demote[ents[a].thread];
+      bit db = cur_demote[ents[b].thread];
+      if (da != db) return !da;
+      return ents[a].seq < ents[b].seq;
+    endfunction
+
+    function automatic int free_bit(int port);
+      for (int b = port * 8; b < port * 8 + 8; b++) begin
+        if (!bit_busy[b]) return b;
+      end
+      return -1;
+    endfunction
+
+    function automatic void model_select();
+      bit taken[int];
+      for (int port = 0; port < NumIssuePorts; port++) begin
+        int best = -1;
+        sel_entry[port] = -1;
+        sel_bit[port]   = -1;
+        for (int i = 0; i < ents.size(); i++) begin
+          if (taken.exists(i) || !eligible(i, port)) continue;
+          if (best < 0 || goes_first(i, best)) best = i;
+        end
+        if (best >= 0) begin
+          taken[best] = 1'b1;
+          sel_entry[port] = best;
+          sel_poison[port] = union_poison(best) & ~cur_clear;
+          if (port == 4 || port == 5) sel_bit[port] = free_bit(port - 4);
+        end
+      end
+
+      for (int b = 0; b < NumWakeBuses; b++) begin
+        exp_bus_valid[b]  = 1'b0;
+        exp_bus_tag[b]    = '0;
+        exp_bus_poison[b] = '0;
+      end
+      for (int port = 0; port < NumIssuePorts; port++) begin
+        int i = sel_entry[port];
+        if (i >= 0 && !late_fu(ents[i].fu) && bcast_at(ents[i].fu) == 0 && ents[i].dst.valid) begin
+          exp_bus_valid[port]  = 1'b1;
+          exp_bus_tag[port]    = ents[i].dst.tag;
+          exp_bus_poison[port] = sel_poison[port];
+        end
+      end
+      foreach (bcasts[k]) begin
+        if (bcasts[k].due == cyc && rst && !squashes(
+                cur_fvalid, cur_fall, cur_fage[0], cur_fage[1], bcasts[k].thread, bcasts[k].age
+            )) begin
+          if (exp_bus_valid[bcasts[k].port])
+            fail($sformatf("model: two broadcasts on bus %0d", bcasts[k].port));
+          exp_bus_valid[bcasts[k].port]  = 1'b1;
+          exp_bus_tag[bcasts[k].port]    = bcasts[k].tag;
+          exp_bus_poison[bcasts[k].port] = bcasts[k].poison & ~cur_clear;
+        end
+      end
+      for (int lane = 0; lane < NumLateLanes; lane++) begin
+        if (late_valid_v[lane] && rst && !squashes(
+                cur_fvalid,
+                cur_fall,
+                cur_fage[0],
+                cur_fage[1],
+                late_v[lane].thread,
+                late_v[lane].age
+            )) begin
+          exp_bus_valid[NumIssuePorts+lane] = 1'b1;
+          exp_bus_tag[NumIssuePorts+lane]   = late_v[lane].tag;
+        end
+      end
+    endfunction
+
+    // ===========================================================================
+    // Compare
+    // ===========================================================================
+
+    function automatic void compare();
+      int count[NumBanks][NumThreads];
+      for (int port = 0; port < NumIssuePorts; port++) begin
+        int i = sel_entry[port];
+        if (d_iss_valid[port] !== (i >= 0)) begin
+          fail($sformatf("port %0d valid %0b, model %0b", port, d_iss_valid[port], i >= 0));
+          continue;
+        end
+        if (i < 0) continue;
+        if (d_iss[port].rob_id !== ents[i].rob_id || d_iss[port].thread !== ents[i].thread
+          || d_iss[port].age !== ents[i].age || d_iss[port].uop.fu !== ents[i].fu
+          || d_iss[port].dst_tag !== ents[i].dst)
+          fail($sformatf(
+               "port %0d issued rob %0d, model rob %0d", port, d_iss[port].rob_id, ents[i].rob_id));
+        for (int s = 0; s < NumSrcs; s++) begin
+          if (d_iss[port].src_tag[s] !== ents[i].src[s])
+            fail($sformatf("port %0d source %0d", port, s));
+        end
+        if (d_iss[port].poison !== sel_poison[port])
+          fail($sformatf("port %0d poison %h, model %h", port, d_iss[port].poison, sel_poison[port]
+               ));
+        if (port == 4 || port == 5) begin
+          if (!d_iss[port].load_bit_valid || int'(d_iss[port].load_bit) != sel_bit[port])
+            fail($sformatf(
+                 "port %0d load bit %0d, model %0d", port, d_iss[port].load_bit, sel_bit[port]));
+        end else if (d_iss[port].load_bit_valid) begin
+          fail($sformatf("port %0d load bit on a non-load port", port));
+        end
+      end
+      for (int b = 0; b < NumWakeBuses; b++) begin
+        if (d_bus_valid[b] !== exp_bus_valid[b]) begin
+          fail($sformatf("bus %0d valid %0b, model %0b", b, d_bus_valid[b], exp_bus_valid[b]));
+        end else if (exp_bus_valid[b] && (d_bus_tag[b] !== exp_bus_tag[b]
+                   || d_bus_poison[b] !== exp_bus_poison[b])) begin
+          fail($sformatf(
+               "bus %0d tag %h poison %h, model %h %h",
+               b,
+               d_bus_tag[b],
+               d_bus_poison[b],
+               exp_bus_tag[b],
+               exp_bus_poison[b]
+               ));
+        end
+      end
+      for (int port = 0; port < NumLoadPorts; port++) begin
+        if (d_load_select[port] !== (sel_entry[4+port] >= 0))
+          fail($sformatf("load select %0d", port));
+      end
+      foreach (count[b, t]) count[b][t] = 0;
+      foreach (ents[i]) count[ents[i].bank][ents[i].thread]++;
+      if (rst) begin
+        foreach (count[b, t]) begin
+          if (int'(d_count[b][t]) != count[b][t])
+            fail($sformatf(
+                 "bank %0d thread %0d count %0d, model %0d", b, t, d_count[b][t], count[b][t]));
+        end
+      end
+      if (exp_comparators_valid) begin
+        for (int t = 0; t < NumThreads; t++) begin
+          if (int'(d_comparators[t]) != exp_comparators[t])
+            fail($sformatf(
+                 "comparators thread %0d %0d, model %0d", t, d_comparators[t], exp_comparators[t]));
+        end
+      end
+    endfunction
+
+    // ===========================================================================
+    // Model update at the clock edge
+    // ===========================================================================
+
+    function automatic bit has_pending(int i);
+      if (ents[i].own_valid) return 1'b1;
+      for (int s = 0; s < NumSrcs; s++) begin
+        if (ents[i].src[s].valid && ents[i].poison[s] != '0) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    function automatic void mark_done(thread_t thread, age_t age);
+      foreach (robq[thread][k]) begin
+        if (robq[thread][k].age == age && !robq[thread][k].done) begin
+          robq[thread][k].done = 1'b1;
+          return;
+        end
+      end
+    endfunction
+
+    function automatic void model_update(ref sched_write_t writes[$], ref int write_banks[$]);
+      bit     active [         2];
+      int     waiting[NumThreads] [2];
+      entry_t kept   [         $];
+
+      // Comparators seen by the counter next cycle
+      active[0] = 1'b0;
+      active[1] = 1'b0;
+      for (int b = 0; b < NumWakeBuses; b++) begin
+        if (exp_bus_valid[b]) active[exp_bus_tag[b].fp] = 1'b1;
+      end
+      foreach (waiting[t, c]) waiting[t][c] = 0;
+      foreach (ents[i]) begin
+        for (int s = 0; s < NumSrcs; s++) begin
+          if (ents[i].src[s].valid && !ents[i].ready[s])
+            waiting[ents[i].thread][ents[i].src[s].tag.fp]++;
+        end
+      end
+      for (int t = 0; t < NumThreads; t++) begin
+        exp_comparators[t] = (active[0] ? waiting[t][0] : 0) + (active[1] ? waiting[t][1] : 0);
+      end
+      exp_comparators_valid = rst;
+
+      // Selected uops reserve their port and start their results
+      for (int port = 0; port < NumIssuePorts; port++) begin
+        int i = sel_entry[port];
+        fu_e fu;
+        poison_t own;
+        if (i < 0) continue;
+        fu = ents[i].fu;
+        own = '0;
+        issued_at[ents[i].rob_id] = cyc;
+        issue_count++;
+        issued_port[ents[i].rob_id] = port;
+        ents[i].issued = 1'b1;
+        if (port == 4 || port == 5 || sel_poison[port] != '0) held_count++;
+        if (port == 4 || port == 5) begin
+          ents[i].own_valid = 1'b1;
+          ents[i].own_bit = sel_bit[port];
+          own[sel_bit[port]] = 1'b1;
+          bit_busy[sel_bit[port]] = 1'b1;
+          loads.push_back('{cyc + 6, sel_bit[port], ents[i].thread, ents[i].age});
+        end
+        if (!late_fu(fu)) begin
+          bcast_busy[port][cyc+bcast_at(fu)] = 1'b1;
+          comp_busy[port][cyc+comp_at(fu)]   = 1'b1;
+          if (bcast_at(fu) > 0 && ents[i].dst.valid)
+            bcasts.push_back('{cyc + bcast_at(fu), port, ents[i].thread, ents[i].age,
+                             ents[i].dst.tag, sel_poison[port] | own});
+        end else if (ents[i].dst.valid) begin
+          lates.push_back('{cyc + 7 + longint'($urandom_range(0, late_spread)), ents[i].thread,
+                          ents[i].age, ents[i].dst.tag});
+        end
+      end
+
+      foreach (bcasts[k]) bcasts[k].poison &= ~cur_clear;
+
+      // Wakeup, then clear
+      foreach (ents[i]) begin
+        for (int s = 0; s < NumSrcs; s++) begin
+          if (ents[i].src[s].valid && !ents[i].ready[s]) begin
+            for (int b = 0; b < NumWakeBuses; b++) begin
+              if (exp_bus_valid[b] && exp_bus_tag[b] == ents[i].src[s].tag) begin
+                ents[i].ready[s]  = 1'b1;
+                ents[i].poison[s] = exp_bus_poison[b];
+              end
+            end
+          end
+          ents[i].poison[s] &= ~cur_clear;
+        end
+        if (ents[i].own_valid && cur_clear[ents[i].own_bit]) ents[i].own_valid = 1'b0;
+      end
+
+      // Release and squash
+      foreach (ents[i]) begin
+        bit squash = squashes(
+            cur_fvalid, cur_fall, cur_fage[0], cur_fage[1], ents[i].thread, ents[i].age
+        );
+        if (!rst || squash) continue;
+        if (ents[i].issued && !has_pending(i)) begin
+          mark_done(ents[i].thread, ents[i].age);
+          continue;
+        end
+        kept.push_back(ents[i]);
+      end
+      ents = kept;
+
+      // Ready table seen by dispatch
+      for (int b = 0; b < NumWakeBuses; b++) begin
+        if (exp_bus_valid[b]) begin
+          tag_ready[tag_slot(exp_bus_tag[b])] = 1'b1;
+          tag_poison[tag_slot(exp_bus_tag[b])] = exp_bus_poison[b];
+          tag_inflight[tag_slot(exp_bus_tag[b])] = 1'b0;
+        end
+      end
+      for (int tag = 0; tag < NumTags; tag++) tag_poison[tag] &= ~cur_clear;
+
+      // Bits whose clear acted this cycle are free from the next
+      for (int b = 0; b < PoisonWidth; b++) begin
+        if (cur_clear[b]) bit_busy[b] = 1'b0;
+      end
+
+      // Pending work of squashed uops
+      begin
+        bcast_t bkept [$];
+        late_t  lkept [$];
+        load_t  ldkept[$];
+        foreach (bcasts[k]) begin
+          if (bcasts[k].due > cyc && rst && !squashes(
+                  cur_fvalid, cur_fall, cur_fage[0], cur_fage[1], bcasts[k].thread, bcasts[k].age
+              ))
+            bkept.push_back(bcasts[k]);
+          else if (bcasts[k].due > cyc) tag_inflight[tag_slot(bcasts[k].tag)] = 1'b0;
+        end
+        foreach (lates[k]) begin
+          if (lates[k].due >= cyc + 1 && rst && !squashes(
+                  cur_fvalid, cur_fall, cur_fage[0], cur_fage[1], lates[k].thread, lates[k].age
+              ))
+            lkept.push_back(lates[k]);
+          else if (lates[k].due >= cyc + 1) tag_inflight[tag_slot(lates[k].tag)] = 1'b0;
+        end
+        foreach (loads[k]) begin
+          if (loads[k].due > cyc && rst && !squashes(
+                  cur_fvalid, cur_fall, cur_fage[0], cur_fage[1], loads[k].thread, loads[k].age
+              ))
+            ldkept.push_back(loads[k]);
+          else if (loads[k].due > cyc) bit_busy[loads[k].bit_id] = 1'b0;
+        end
+        bcasts = bkept;
+        lates  = lkept;
+        loads  = ldkept;
+      end
+
+      if (cur_fvalid != '0) flush_count++;
+      if (ents.size() > peak_entries) peak_entries = ents.size();
+
+      // Writes of this cycle
+      foreach (writes[w]) begin
+        entry_t e;
+        e.seq       = seq_next++;
+        e.bank      = write_banks[w];
+        e.thread    = writes[w].payload.thread;
+        e.age       = writes[w].payload.age;
+        e.rob_id    = writes[w].payload.rob_id;
+        e.fu        = writes[w].payload.uop.fu;
+        e.dst       = writes[w].payload.dst_tag;
+        e.issued    = 1'b0;
+        e.own_valid = 1'b0;
+        e.own_bit   = 0;
+        for (int s = 0; s < NumSrcs; s++) begin
+          e.src[s]    = writes[w].payload.src_tag[s];
+          e.ready[s]  = writes[w].src_ready[s];
+          e.poison[s] = writes[w].src_poison[s];
+        end
+        ents.push_back(e);
+        if (e.dst.valid) begin
+          tag_ready[tag_slot(e.dst.tag)] = 1'b0;
+          tag_poison[tag_slot(e.dst.tag)] = '0;
+          tag_inflight[tag_slot(e.dst.tag)] = 1'b1;
+        end
+      end
+
+      // Commit in order per thread
+      for (int t = 0; t < NumThreads; t++) begin
+        while (robq[t].size() > 0 && robq[t][0].done) void'(robq[t].pop_front());
+      end
+    endfunction
+
+    // ===========================================================================
+    // Stimulus
+    // ===========================================================================
+
+    function automatic ptag_ref_t static_tag(thread_t thread, bit fp);
+      ptag_ref_t r;
+      r.valid = 1'b1;
+      r.tag.fp = fp;
+      r.tag.idx = fp ? PregIndexWidth'(int'(thread) * 96 + $urandom_range(0, 15)) :
+          PregIndexWidth'(int'(thread) * 128 + $urandom_range(0, 15));
+      return r;
+    endfunction
+
+    int recent_count[NumThreads][2];
+    ptag_t recent[NumThreads][2][8];
+
+    function automatic ptag_ref_t pick_source(thread_t thread, bit fp);
+      if (recent_count[thread][fp] > 0 && $urandom_range(0, 99) < 60) begin
+        ptag_ref_t r;
+        r.valid = 1'b1;
+        r.tag   = recent[thread][fp][$urandom_range(0, recent_count[thread][fp]-1)];
+        return r;
+      end
+      return static_tag(thread, fp);
+    endfunction
+
+    // A destination is a tag that no uop in flight still writes
+    int alloc_cursor[NumThreads][2];
+
+    function automatic ptag_ref_t alloc_dst(thread_t thread, bit fp);
+      ptag_ref_t r;
+      int base = fp ? int'(thread) * 96 : int'(thread) * 128;
+      int span = fp ? 96 : 128;
+      r.valid = 1'b0;
+      r.tag   = '0;
+      for (int tries = 0; tries < span; tries++) begin
+        int idx;
+        alloc_cursor[thread][fp] = (alloc_cursor[thread][fp] + 1) % (span - 16);
+        idx = base + 16 + alloc_cursor[thread][fp];
+        if (!tag_inflight[fp?NumIntPregs+idx : idx]) begin
+          r.valid   = 1'b1;
+          r.tag.fp  = fp;
+          r.tag.idx = PregIndexWidth'(idx);
+          if (recent_count[thread][fp] < 8) recent_count[thread][fp]++;
+          for (int k = 7; k > 0; k--) recent[thread][fp][k] = recent[thread][fp][k-1];
+          recent[thread][fp][0] = r.tag;
+          return r;
+        end
+      end
+      return r;
+    endfunction
+
+    function automatic void forget_recent(thread_t thread);
+      recent_count[thread][0] = 0;
+      recent_count[thread][1] = 0;
+    endfunction
+
+    function automatic plan_t random_plan(thread_t thread);
+      model_c::plan_t p;
+      int pick = $urandom_range(0, 99);
+      bit fp_dst;
+      if (pick < 40) p.fu = FuAlu;
+      else if (pick < 48) p.fu = FuMul;
+      else if (pick < 50) p.fu = FuDiv;
+      else if (pick < 56) p.fu = FuBr;
+      else if (pick < 58) p.fu = FuJal;
+      else if (pick < 59) p.fu = FuCsr;
+      else if (pick < 60) p.fu = FuSys;
+      else if (pick < 72) p.fu = FuLoad;
+      else if (pick < 78) p.fu = FuStore;
+      else if (pick < 79) p.fu = FuAmo;
+      else if (pick < 96) p.fu = FuFpu;
+      else p.fu = FuFdiv;
+      p.bank = bank_of(p.fu, $urandom_range(0, 1));
+      fp_dst = p.fu inside {FuFpu, FuFdiv} && $urandom_range(0, 9) < 8;
+      for (int s = 0; s < NumSrcs; s++) begin
+        bit fp_src = (p.fu inside {FuFpu, FuFdiv}) ? ($urandom_range(0, 9) < 8) : 1'b0;
+        p.src[s] = '0;
+        if (s < 2 || p.fu inside {FuFpu}) begin
+          if ($urandom_range(0, 9) < 8) p.src[s] = pick_source(thread, fp_src);
+        end
+      end
+      p.dst = '0;
+      if (!(p.fu inside {FuBr, FuStore, FuSys}) && $urandom_range(0, 9) < 9) begin
+        p.dst = alloc_dst(thread, fp_dst);
+      end
+      return p;
+    endfunction
+
+    // Room left for a thread in a bank, keeping the other thread's share
+    function automatic int room(int bank, thread_t thread, int extra[NumBanks][NumThreads]);
+      int own = 0;
+      int other = 0;
+      foreach (ents[i]) begin
+        if (ents[i].bank == bank) begin
+          if (ents[i].thread == thread) own++;
+          else other++;
+        end
+      end
+      own += extra[bank][thread];
+      other += extra[bank][1-thread];
+      return BankEntries - own - ((other > BankShare) ? other : BankShare);
+    endfunction
+
+    // Builds this cycle's writes from the plans of one thread
+    function automatic void make_writes(ref sched_write_t writes[$], ref int write_banks[$],
+                                        ref int write_lanes[$]);
+      thread_t thread;
+      int extra[NumBanks][NumThreads];
+      int lane = 0;
+      int lanes_left;
+      writes.delete();
+      write_banks.delete();
+      write_lanes.delete();
+      if (!rst) return;
+      thread = thread_t'($urandom_range(0, 1));
+      if (plans[thread].size() == 0) thread = !thread;
+      if (plans[thread].size() == 0) return;
+      if (cur_fvalid[thread]) return;
+      foreach (extra[b, t]) extra[b][t] = 0;
+      lanes_left = full_bundles ? BundleWidth : $urandom_range(1, BundleWidth);
+      while (plans[thread].size() > 0 && lane < BundleWidth && lanes_left > 0) begin
+        plan_t p = plans[thread][0];
+        sched_write_t w;
+        if (room(p.bank, thread, extra) <= 0) break;
+        void'(plans[thread].pop_front());
+        extra[p.bank][thread]++;
+        w = '0;
+        w.payload.thread = thread;
+        w.payload.age = next_age[thread]++;
+        w.payload.rob_id = rob_id_t'(rob_next++);
+        w.payload.uop.fu = p.fu;
+        w.payload.uop.pc = PcWidth'(rob_next * 4);
+        w.payload.dst_tag = p.dst;
+        for (int s = 0; s < NumSrcs; s++) begin
+          int slot = tag_slot(p.src[s].tag);
+          bit in_bundle = 1'b0;
+          bit on_bus = 1'b0;
+          poison_t bus_p = '0;
+          w.payload.src_tag[s] = p.src[s];
+          foreach (writes[k]) begin
+            if (writes[k].payload.dst_tag.valid && writes[k].payload.dst_tag.tag == p.src[s].tag)
+              in_bundle = 1'b1;
+          end
+          for (int b = 0; b < NumWakeBuses; b++) begin
+            if (exp_bus_valid[b] && exp_bus_tag[b] == p.src[s].tag) begin
+              on_bus = 1'b1;
+              bus_p  = exp_bus_poison[b];
+            end
+          end
+          if (!p.src[s].valid) begin
+            w.src_ready[s]  = 1'b1;
+            w.src_poison[s] = '0;
+          end else if (in_bundle) begin
+            w.src_ready[s]  = 1'b0;
+            w.src_poison[s] = '0;
+          end else if (on_bus) begin
+            w.src_ready[s]  = 1'b1;
+            w.src_poison[s] = bus_p;
+          end else begin
+            w.src_ready[s]  = tag_ready[slot];
+            w.src_poison[s] = tag_ready[slot] ? tag_poison[slot] & ~cur_clear : '0;
+          end
+        end
+        writes.push_back(w);
+        write_banks.push_back(p.bank);
+        write_lanes.push_back(lane);
+        robq[thread].push_back('{thread, w.payload.age, 1'b0});
+        lane++;
+        lanes_left--;
+      end
+    endfunction
+
+    // ===========================================================================
+    // Drive one cycle
+    // ===========================================================================
+
+    sched_write_t cycle_writes       [$];
+    int           cycle_banks        [$];
+    int           cycle_lanes        [$];
+    bit           force_flush;
+    thread_t      force_flush_thread;
+    bit           force_flush_all;
+    age_t         force_flush_age;
+
+    function automatic void drive_cycle();
+      // Flush
+      cur_fvalid = '0;
+      cur_fall = '0;
+      cur_fage[0] = '0;
+      cur_fage[1] = '0;
+      if (!rst) begin
+        cur_fvalid = '1;
+        cur_fall   = '1;
+      end else if (force_flush) begin
+        cur_fvalid[force_flush_thread] = 1'b1;
+        cur_fall[force_flush_thread] = force_flush_all;
+        cur_fage[force_flush_thread] = force_flush_age;
+        force_flush = 1'b0;
+      end else if (random_on && $urandom_range(0, 999) < flush_rate) begin
+        thread_t t = thread_t'($urandom_range(0, 1));
+        cur_fvalid[t] = 1'b1;
+        if (robq[t].size() == 0 || $urandom_range(0, 3) == 0) cur_fall[t] = 1'b1;
+        else cur_fage[t] = robq[t][$urandom_range(0, robq[t].size()-1)].age;
+      end
+
+      // Clears of loads selected six cycles ago
+      cur_clear = '0;
+      foreach (loads[k]) begin
+        if (loads[k].due == cyc) cur_clear[loads[k].bit_id] = 1'b1;
+      end
+
+      // Oldest uop per thread, as the ROB shows it
+      for (int t = 0; t < NumThreads; t++) begin
+        cur_head_valid[t] = robq[t].size() > 0;
+        cur_head_age[t]   = (robq[t].size() > 0) ? robq[t][0].age : '0;
+      end
+
+      // Late wakeups due now, at most two
+      late_valid_v = '0;
+      late_v = '0;
+      begin
+        int lane = 0;
+        foreach (lates[k]) begin
+          if (lates[k].due == cyc && lane < NumLateLanes) begin
+            late_valid_v[lane] = 1'b1;
+            late_v[lane].thread = lates[k].thread;
+            late_v[lane].age = lates[k].age;
+            late_v[lane].tag = lates[k].tag;
+            lane++;
+          end else if (lates[k].due == cyc) begin
+            lates[k].due++;
+          end
+        end
+      end
+
+      // Poison port as replay would drive it
+      out_clear = cur_clear;
+
+
+      for (int port = 0; port < NumLoadPorts; port++) begin
+        int b = free_bit(port);
+        out_bit_ready[port] = b >= 0;
+        out_bit_id[port] = poison_id_t'((b >= 0) ? b : 0);
+      end
+
+      out_flush_valid = cur_fvalid;
+      out_flush_all = cur_fall;
+      out_flush_age[0] = cur_fage[0];
+      out_flush_age[1] = cur_fage[1];
+      out_flush_oldest_valid = cur_head_valid;
+      out_flush_oldest_age[0] = cur_head_age[0];
+      out_flush_oldest_age[1] = cur_head_age[1];
+
+      // Expected select and buses, then writes that see those buses
+      model_select();
+      if (random_on && rst) begin
+        for (int t = 0; t < NumThreads; t++) begin
+          while (plans[t].size() < 12 && $urandom_range(0, 99) < dispatch_rate)
+              plans[t].push_back(random_plan(thread_t'(t)));
+        end
+      end
+      make_writes(cycle_writes, cycle_banks, cycle_lanes);
+      out_w_valid = '0;
+      out_w_bank  = '0;
+      out_w_entry = '0;
+      foreach (cycle_writes[k]) begin
+        out_w_valid[cycle_lanes[k]] = 1'b1;
+        out_w_bank[cycle_lanes[k]]  = 2'(cycle_banks[k]);
+        out_w_entry[cycle_lanes[k]] = cycle_writes[k];
+      end
+    endfunction
+
+    // Squash the model's plans and ages on a flush
+    function automatic void after_flush();
+      for (int t = 0; t < NumThreads; t++) begin
+        if (cur_fvalid[t]) begin
+          rob_t kept[$];
+          foreach (robq[t][k]) begin
+            if (!squashes(
+                    cur_fvalid, cur_fall, cur_fage[0], cur_fage[1], thread_t'(t), robq[t][k].age
+                ))
+              kept.push_back(robq[t][k]);
+          end
+          robq[t] = kept;
+          plans[t].delete();
+          forget_recent(thread_t'(t));
+          if (!cur_fall[t]) next_age[t] = cur_fage[t];
+        end
+      end
+    endfunction
+
+
+    function automatic void reset_model();
+      ents.delete();
+      bcasts.delete();
+      lates.delete();
+      loads.delete();
+      for (int t = 0; t < NumThreads; t++) begin
+        robq[t].delete();
+        plans[t].delete();
+        forget_recent(thread_t'(t));
+        next_age[t] = '0;
+      end
+      foreach (bcast_busy[p]) begin
+        bcast_busy[p].delete();
+        comp_busy[p].delete();
+      end
+      for (int tag = 0; tag < NumTags; tag++) begin
+        tag_ready[tag] = 1'b1;
+        tag_poison[tag] = '0;
+        tag_inflight[tag] = 1'b0;
+      end
+      for (int b = 0; b < PoisonWidth; b++) bit_busy[b] = 1'b0;
+    endfunction
+
+  endclass
+
+  model_c m = new;
+  localparam ptag_ref_t NoTag = '0;
+
+  task automatic step();
+    @(negedge clk);
+    rst_n = rst_next;
+    m.rst = rst_n;
+    m.drive_cycle();
+    late_valid             = m.late_valid_v;
+    late                   = m.late_v;
+    poison_bus.clear       = m.out_clear;
+    poison_bus.cancel      = '0;
+    poison_bus.demote      = m.cur_demote;
+    poison_bus.bit_ready   = m.out_bit_ready;
+    poison_bus.bit_id      = m.out_bit_id;
+    flush_bus.valid        = m.out_flush_valid;
+    flush_bus.all          = m.out_flush_all;
+    flush_bus.age          = m.out_flush_age;
+    flush_bus.oldest_valid = m.out_flush_oldest_valid;
+    flush_bus.oldest_age   = m.out_flush_oldest_age;
+    flush_bus.invalidate   = 1'b0;
+    flush_bus.arch_map     = '0;
+    sched_bus.valid        = m.out_w_valid;
+    sched_bus.bank         = m.out_w_bank;
+    sched_bus.entry        = m.out_w_entry;
+    #1;
+    m.d_iss_valid   = iss_valid;
+    m.d_iss         = iss;
+    m.d_bus_valid   = wake_bus.valid;
+    m.d_bus_tag     = wake_bus.tag;
+    m.d_bus_poison  = wake_bus.poison;
+    m.d_load_select = poison_bus.load_select;
+    m.d_count       = sched_bus.count;
+    m.d_comparators = event_bus.comparators;
+    m.compare();
+    @(posedge clk);
+    m.model_update(m.cycle_writes, m.cycle_banks);
+    m.after_flush();
+    m.cyc++;
+  endtask
+
+
+  // Reset changes with the other inputs, away from the clock edge
+  bit rst_next;
+
+  task automatic apply_reset(int cycles);
+    rst_next = 1'b0;
+    m.reset_model();
+    repeat (cycles) step();
+    m.reset_model();
+    rst_next = 1'b1;
+  endtask
+
+  task automatic drain(int limit);
+    int waited = 0;
+    while ((m.ents.size() > 0 || m.bcasts.size() > 0 || m.lates.size() > 0 || m.loads.size() > 0
+            || m.plans[0].size() > 0 || m.plans[1].size() > 0) && waited < limit) begin
+      step();
+      waited++;
+    end
+    if (waited >= limit) m.fail("drain did not finish");
+  endtask
+
+  // ===========================================================================
+  // Directed cases
+  // ===========================================================================
+
+  function automatic model_c::plan_t plan(fu_e fu, int bank, ptag_ref_t dst, ptag_ref_t src0,
+                                          ptag_ref_t src1);
+    model_c::plan_t p;
+    p.fu = fu;
+    p.bank = bank;
+    p.dst = dst;
+    p.src[0] = src0;
+    p.src[1] = src1;
+    p.src[2] = '0;
+    return p;
+  endfunction
+
+  function automatic ptag_ref_t tref(int idx, bit fp = 1'b0);
+    ptag_ref_t r;
+    r.valid   = 1'b1;
+    r.tag.fp  = fp;
+    r.tag.idx = PregIndexWidth'(idx);
+    return r;
+  endfunction
+
+  // Dependent ALU uops issue in consecutive cycles
+  task automatic case_back_to_back();
+    int first = m.rob_next;
+    m.plans[0].push_back(plan(FuAlu, 0, tref(40), tref(1), NoTag));
+    m.plans[0].push_back(plan(FuAlu, 0, tref(41), tref(40), NoTag));
+    m.plans[0].push_back(plan(FuAlu, 1, tref(42), tref(41), NoTag));
+    m.plans[0].push_back(plan(FuAlu, 0, tref(43), tref(42), tref(40)));
+    repeat (12) step();
+    for (int k = 1; k < 4; k++) begin
+      if (!m.issued_at.exists(
+              first + k
+          ) || !m.issued_at.exists(
+              first + k - 1
+          ) || m.issued_at[first+k] != m.issued_at[first+k-1] + 1)
+        m.fail($sformatf("back-to-back: uop %0d not one cycle after its producer", k));
+    end
+  endtask
+
+  // A multiply's broadcast cycle is not given to an ALU uop on the same port
+  task automatic case_mixed_latency();
+    int mul_id;
+    int alu_id;
+    int use_id;
+    mul_id = m.rob_next;
+    m.plans[0].push_back(plan(FuMul, 0, tref(50), tref(1), NoTag));
+    step();
+    step();
+    // Both ALU uops become ready just as the multiply broadcasts
+    use_id = m.rob_next;
+    m.plans[0].push_back(plan(FuAlu, 0, tref(51), tref(50), NoTag));
+    alu_id = m.rob_next + 1;
+    m.plans[0].push_back(plan(FuAlu, 0, tref(52), tref(1), NoTag));
+    m.plans[0].push_back(plan(FuAlu, 0, tref(53), tref(1), NoTag));
+    m.plans[0].push_back(plan(FuAlu, 0, tref(54), tref(1), NoTag));
+    repeat (12) step();
+    if (!m.issued_at.exists(mul_id) || m.issued_port[mul_id] != 0)
+      m.fail("mixed: multiply not on I0");
+    for (int k = 0; k < 3; k++) begin
+      if (!m.issued_at.exists(alu_id + k)) m.fail("mixed: ALU uop not issued");
+      else if (m.issued_port[alu_id+k] == 0 && m.issued_at[alu_id+k] == m.issued_at[mul_id] + 2)
+        m.fail("mixed: ALU uop took the multiply's broadcast cycle on I0");
+    end
+    if (!m.issued_at.exists(use_id) || m.issued_at[use_id] != m.issued_at[mul_id] + LatMul)
+      m.fail("mixed: multiply's dependent not selected at t+3");
+  endtask
+
+  // The older uop wins over both threads, and a demoted thread loses
+  task automatic case_oldest_first(bit demote_older);
+    int older;
+    int younger;
+    // Both wait on one late wakeup, so they become ready together
+    m.cur_demote = demote_older ? 2'b10 : 2'b00;
+    m.plans[1].push_back(plan(FuDiv, 0, tref(160), tref(129), NoTag));
+    repeat (2) step();
+    older = m.rob_next;
+    m.plans[1].push_back(plan(FuBr, 1, NoTag, tref(160), NoTag));
+    step();
+    younger = m.rob_next;
+    m.plans[0].push_back(plan(FuBr, 1, NoTag, tref(160), tref(1)));
+    repeat (20) step();
+    if (!m.issued_at.exists(older) || !m.issued_at.exists(younger)) begin
+      m.fail("oldest: branches not issued");
+    end else if (!demote_older && m.issued_at[older] != m.issued_at[younger] - 1) begin
+      m.fail("oldest: the younger branch went first");
+    end else if (demote_older && m.issued_at[younger] != m.issued_at[older] - 1) begin
+      m.fail("demote: the demoted thread's branch went first");
+    end
+    m.cur_demote = 2'b00;
+  endtask
+
+  // Squash by age leaves older uops of the thread and all of the other thread
+  task automatic case_squash();
+    int   ids [6];
+    age_t cut;
+    m.plans[0].push_back(plan(FuDiv, 0, tref(70), tref(1), NoTag));
+    step();
+    cut = m.next_age[0] + age_t'(2);
+    for (int k = 0; k < 6; k++) begin
+      ids[k] = m.rob_next + k;
+      m.plans[0].push_back(plan(FuAlu, k % 2, tref(71 + k), tref(70), NoTag));
+    end
+    step();
+    step();
+    m.force_flush = 1'b1;
+    m.force_flush_thread = 1'b0;
+    m.force_flush_all = 1'b0;
+    m.force_flush_age = cut;
+    repeat (20) step();
+    for (int k = 0; k < 6; k++) begin
+      bit squashed_uop = m.issued_at.exists(ids[k]) == 1'b0;
+      if (k < 2 && squashed_uop) m.fail("squash: an older uop was lost");
+      if (k >= 2 && !squashed_uop) m.fail("squash: a squashed uop issued");
+    end
+  endtask
+
+  // Empty banks hold their clock
+  int gated_edges [NumBanks];
+  bit count_edges;
+
+  always @(posedge u_dut.g_bank[0].u_bank.bank_clk) if (count_edges) gated_edges[0]++;
+  always @(posedge u_dut.g_bank[1].u_bank.bank_clk) if (count_edges) gated_edges[1]++;
+  always @(posedge u_dut.g_bank[2].u_bank.bank_clk) if (count_edges) gated_edges[2]++;
+  always @(posedge u_dut.g_bank[3].u_bank.bank_clk) if (count_edges) gated_edges[3]++;
+
+  task automatic case_clock_gate();
+    drain(400);
+    repeat (2) step();
+    foreach (gated_edges[b]) gated_edges[b] = 0;
+    count_edges = 1'b1;
+    repeat (20) step();
+    foreach (gated_edges[b]) begin
+      if (gated_edges[b] != 0)
+        m.fail($sformatf("gate: idle bank %0d clocked %0d times", b, gated_edges[b]));
+    end
+    m.plans[0].push_back(plan(FuFpu, 3, tref(40, 1'b1), tref(1, 1'b1), NoTag));
+    repeat (10) step();
+    count_edges = 1'b0;
+    if (gated_edges[3] == 0) m.fail("gate: bank 3 not clocked for its write");
+    if (gated_edges[0] != 0 || gated_edges[1] != 0 || gated_edges[2] != 0)
+      m.fail("gate: an idle bank clocked for another bank's write");
+  endtask
+
+  // A uop in the load shadow carries the load's bit and stays until the clear
+  task automatic case_poison_clear();
+    int load_id;
+    int use_id;
+    longint t;
+    load_id = m.rob_next;
+    m.plans[0].push_back(plan(FuLoad, 2, tref(80), tref(1), NoTag));
+    use_id = m.rob_next + 1;
+    m.plans[0].push_back(plan(FuAlu, 0, tref(81), tref(80), NoTag));
+    repeat (14) step();
+    if (!m.issued_at.exists(load_id) || !m.issued_at.exists(use_id)) begin
+      m.fail("poison: load or use not issued");
+      return;
+    end
+    t = m.issued_at[load_id];
+    if (m.issued_at[use_id] != t + LatLoad) m.fail("poison: use not selected at t+3");
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    m.errors = 0;
+    m.cyc = 0;
+    m.seq_next = 0;
+    m.rob_next = 0;
+    m.random_on = 1'b0;
+    m.full_bundles = 1'b1;
+    m.flush_rate = 4;
+    m.dispatch_rate = 60;
+    m.cur_demote = '0;
+    m.force_flush = 1'b0;
+    count_edges = 1'b0;
+    m.exp_comparators_valid = 1'b0;
+    foreach (m.alloc_cursor[t, c]) m.alloc_cursor[t][c] = 0;
+
+    apply_reset(3);
+
+    // Access in the first cycle after reset
+    m.plans[0].push_back(plan(FuAlu, 0, tref(30), tref(1), NoTag));
+    step();
+    repeat (4) step();
+
+    case_back_to_back();
+    drain(200);
+    case_mixed_latency();
+    drain(200);
+    case_oldest_first(1'b0);
+    drain(200);
+    case_oldest_first(1'b1);
+    drain(200);
+    case_squash();
+    drain(200);
+    case_poison_clear();
+    drain(200);
+    case_clock_gate();
+
+    // Random traffic with flushes, demotion and a reset in mid-traffic
+    m.random_on = 1'b1;
+    m.full_bundles = 1'b0;
+    for (int k = 0; k < RandomCycles; k++) begin
+      if (k % 500 == 250) m.cur_demote = 2'($urandom_range(0, 3));
+      if (k % 1000 == 0) begin
+        m.dispatch_rate = (k % 2000 == 0) ? 95 : 40;
+        m.late_spread   = (k % 3000 == 0) ? 40 : 5;
+      end
+      if (k == RandomCycles / 2) begin
+        apply_reset(2);
+        m.plans[1].push_back(plan(FuAlu, 1, tref(140), tref(129), NoTag));
+      end
+      step();
+      if (m.cyc > MaxCycles) begin
+        m.fail("watchdog");
+        break;
+      end
+    end
+    m.random_on  = 1'b0;
+    m.cur_demote = '0;
+    drain(2000);
+
+    $display("issued %0d uops in %0d cycles, %0d held after select, %0d flushes, peak %0d entries",
+             m.issue_count, m.cyc, m.held_count, m.flush_count, m.peak_entries);
+    if (m.errors == 0) begin
+      $display("PASS tb_dsc_sched");
+      $finish;
+    end else begin
+      $display("FAIL tb_dsc_sched: %s (%0d errors)", m.first_error, m.errors);
+      $fatal(1);
+    end
+  end
+
+  // Cycle watchdog
+  initial begin
+    #(10 * (MaxCycles + 5000));
+    $display("FAIL tb_dsc_sched: watchdog at cycle %0d", m.cyc);
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,428 @@
+// =============================================================================
+// dsc_disp.sv : dispatch into the ROB, scheduler banks and LSQ
+// =============================================================================
+
+module dsc_disp
+  import dsc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    dsc_rename_if.disp   rename_if,
+    dsc_rob_if.disp      rob_if,
+    dsc_sched_if.disp    sched_if,
+    dsc_wake_if.listen   wake_if,
+    dsc_poison_if.listen poison_if,
+    dsc_capture_if.disp  capture_if,
+    dsc_avail_if.disp    avail_if,
+    dsc_flush_if.unit    flush_if,
+
+    // LSQ allocation and credit return
+    output logic       [BundleWidth-1:0]      lsq_alloc_valid,
+    output lsq_alloc_t [BundleWidth-1:0]      lsq_alloc,
+    input  logic       [ NumThreads-1:0][1:0] lsq_load_credit_return,
+    input  logic       [ NumThreads-1:0]      lsq_store_credit_return
+);
+
+  // ===========================================================================
+  // Bundle
+  // ===========================================================================
+
+  thread_t                        thread;
+  logic                           fire;
+  logic    [BundleWidth-1:0]      lane_fire;
+  logic    [BundleWidth-1:0][2:0] lane_rank;
+  logic    [            2:0]      lane_count;
+
+  // A flush of the bundle's thread squashes all of it, since it is younger than every uop held
+  assign thread = rename_if.thread;
+  assign fire   = rst_n && rename_if.valid && !flush_if.valid[thread];
+
+  always_comb begin
+    lane_count = '0;
+    for (int lane = 0; lane < BundleWidth; lane++) begin
+      lane_fire[lane] = fire && rename_if.lane_valid[lane];
+      lane_rank[lane] = lane_count;
+      if (lane_fire[lane]) begin
+        lane_count = lane_count + 3'd1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Ages
+  // ===========================================================================
+
+  age_t [NumThreads-1:0] age_q;
+
+  // A partial flush hands the squashed ages out again
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      age_q <= '0;
+    end else begin
+      for (int t = 0; t < NumThreads; t++) begin
+        if (flush_if.valid[t] && !flush_if.all[t]) begin
+          age_q[t] <= flush_if.age[t];
+        end else if (fire && thread == thread_t'(t)) begin
+          age_q[t] <= age_q[t] + age_t'(lane_count);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // ROB rows
+  // ===========================================================================
+
+  logic    [   RobRows-1:0]                  row_free_q;
+  thread_t [   RobRows-1:0]                  row_owner_q;
+  logic    [NumThreads-1:0]                  tail_valid_q;
+  logic    [NumThreads-1:0][RobRowWidth-1:0] tail_row_q;
+  logic    [NumThreads-1:0][RobColWidth-1:0] tail_col_q;
+
+  // First two rows of the shared pool
+  logic    [           1:0][RobRowWidth-1:0] pool_row;
+
+  always_comb begin
+    logic [RobRows-1:0] rest;
+    pool_row = '0;
+    rest     = row_free_q;
+    for (int pick = 0; pick < 2; pick++) begin
+      for (int row = RobRows - 1; row >= 0; row--) begin
+        if (rest[row]) begin
+          pool_row[pick] = RobRowWidth'(row);
+        end
+      end
+      rest[pool_row[pick]] = 1'b0;
+    end
+  end
+
+  // Lanes fill the tail row's free columns, then up to two new rows
+  logic    [            2:0] tail_free;
+  logic    [            2:0] spill;
+  logic    [            1:0] new_rows;
+  rob_id_t [BundleWidth-1:0] lane_rob_id;
+
+  always_comb begin
+    tail_free = tail_valid_q[thread] ? 3'd4 - 3'(tail_col_q[thread]) : 3'd0;
+    spill     = (lane_count > tail_free) ? lane_count - tail_free : 3'd0;
+    new_rows  = (spill == 3'd0) ? 2'd0 : (spill > 3'd4) ? 2'd2 : 2'd1;
+    for (int lane = 0; lane < BundleWidth; lane++) begin
+      logic [2:0] beyond;
+      beyond = lane_rank[lane] - tail_free;
+      if (lane_rank[lane] < tail_free) begin
+        lane_rob_id[lane] = {
+          tail_row_q[thread], tail_col_q[thread] + RobColWidth'(lane_rank[lane])
+        };
+      end else begin
+        lane_rob_id[lane] = {pool_row[beyond[2]], beyond[RobColWidth-1:0]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_free_q   <= '1;
+      row_owner_q  <= '0;
+      tail_valid_q <= '0;
+      tail_row_q   <= '0;
+      tail_col_q   <= '0;
+    end else begin
+      row_free_q <= row_free_q | rob_if.row_release;
+
+      if (fire) begin
+        for (int pick = 0; pick < 2; pick++) begin
+          if (2'(pick) < new_rows) begin
+            row_free_q[pool_row[pick]]  <= 1'b0;
+            row_owner_q[pool_row[pick]] <= thread;
+          end
+        end
+        if (spill == 3'd0) begin
+          tail_col_q[thread] <= tail_col_q[thread] + RobColWidth'(lane_count);
+          if (3'(tail_col_q[thread]) + lane_count == 3'd4) begin
+            tail_valid_q[thread] <= 1'b0;
+          end
+        end else begin
+          tail_valid_q[thread] <= spill[1:0] != 2'd0;
+          tail_row_q[thread]   <= pool_row[new_rows[1]];
+          tail_col_q[thread]   <= spill[1:0];
+        end
+      end
+
+      // A flushed thread starts its next bundle in a new row
+      for (int t = 0; t < NumThreads; t++) begin
+        if (flush_if.valid[t] || (tail_valid_q[t] && rob_if.row_release[tail_row_q[t]])) begin
+          tail_valid_q[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    rob_if.valid         = fire;
+    rob_if.thread        = thread;
+    rob_if.lane_valid    = lane_fire;
+    rob_if.new_row_valid = {fire && new_rows == 2'd2, fire && new_rows != 2'd0};
+    rob_if.new_row       = pool_row;
+    for (int lane = 0; lane < BundleWidth; lane++) begin
+      rob_if.entry[lane].rob_id   = lane_rob_id[lane];
+      rob_if.entry[lane].age      = age_q[thread] + age_t'(lane_rank[lane]);
+      rob_if.entry[lane].pc       = rename_if.lane[lane].uop.pc;
+      rob_if.entry[lane].rvc      = rename_if.lane[lane].uop.rvc;
+      rob_if.entry[lane].fu       = rename_if.lane[lane].uop.fu;
+      rob_if.entry[lane].op       = rename_if.lane[lane].uop.op;
+      rob_if.entry[lane].dst      = rename_if.lane[lane].uop.dst;
+      rob_if.entry[lane].dst_tag  = rename_if.lane[lane].dst_tag;
+      rob_if.entry[lane].prev_tag = rename_if.lane[lane].prev_tag;
+      rob_if.entry[lane].ckpt     = rename_if.lane[lane].ckpt;
+      rob_if.entry[lane].trace    = rename_if.lane[lane].trace;
+    end
+  end
+
+  // ===========================================================================
+  // Bank steering
+  // ===========================================================================
+
+  logic [         1:0][BankIndexWidth:0]                     bank_used;
+  logic [NumBanks-1:0][  NumThreads-1:0][BankIndexWidth-1:0] bank_room;
+
+  // A thread can take what the other thread leaves, less that thread's unused share
+  always_comb begin
+    for (int bank = 0; bank < 2; bank++) begin
+      bank_used[bank] = (BankIndexWidth + 1)'(sched_if.count[bank][0])
+          + (BankIndexWidth + 1)'(sched_if.count[bank][1]);
+    end
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      for (int t = 0; t < NumThreads; t++) begin
+        logic [BankIndexWidth-1:0] other;
+        logic [BankIndexWidth-1:0] kept;
+        other = sched_if.count[bank][1-t];
+        kept = (other > BankIndexWidth'(BankShare)) ? other : BankIndexWidth'(BankShare);
+        bank_room[bank][t] = BankIndexWidth'(BankEntries) - sched_if.count[bank][t] - kept;
+      end
+    end
+  end
+
+  typedef enum logic [1:0] {
+    SteerAlu,
+    SteerBank0,
+    SteerBank1,
+    SteerFixed
+  } steer_e;
+
+  steer_e [BundleWidth-1:0]      steer;
+  logic   [BundleWidth-1:0][1:0] lane_bank;
+  logic   [            2:0]      alu_count;
+  logic   [            2:0]      bank0_count;
+  logic   [            2:0]      bank1_count;
+
+  always_comb begin
+    alu_count   = '0;
+    bank0_count = '0;
+    bank1_count = '0;
+    for (int lane = 0; lane < BundleWidth; lane++) begin
+      case (rename_if.lane[lane].uop.fu)
+        FuAlu:                             steer[lane] = SteerAlu;
+        FuMul, FuDiv:                      steer[lane] = SteerBank0;
+        FuBr, FuJal, FuJalr, FuCsr, FuSys: steer[lane] = SteerBank1;
+        default:                           steer[lane] = SteerFixed;
+      endcase
+      if (lane_fire[lane]) begin
+        case (steer[lane])
+          SteerAlu:   alu_count = alu_count + 3'd1;
+          SteerBank0: bank0_count = bank0_count + 3'd1;
+          SteerBank1: bank1_count = bank1_count + 3'd1;
+          default:    ;
+        endcase
+      end
+    end
+  end
+
+  // ALU uops to bank 0 so that both banks end as even as their room allows
+  logic signed [7:0] balance;
+  logic signed [7:0] alu_low;
+  logic signed [7:0] alu_high;
+  logic signed [7:0] alu_to_bank0;
+
+  always_comb begin
+    balance = $signed(8'(bank_used[1]) + 8'(bank1_count) - 8'(bank_used[0]) - 8'(bank0_count) +
+                      8'(alu_count)) >>> 1;
+    alu_high = 8'(bank_room[0][thread]) - 8'(bank0_count);
+    if (alu_high > 8'(alu_count)) begin
+      alu_high = 8'(alu_count);
+    end
+    alu_low = 8'(alu_count) - (8'(bank_room[1][thread]) - 8'(bank1_count));
+    if (alu_low < 0) begin
+      alu_low = '0;
+    end
+    alu_to_bank0 = balance;
+    if (alu_to_bank0 > alu_high) begin
+      alu_to_bank0 = alu_high;
+    end
+    if (alu_to_bank0 < alu_low) begin
+      alu_to_bank0 = alu_low;
+    end
+  end
+
+  always_comb begin
+    logic [2:0] alu_rank;
+    alu_rank = '0;
+    for (int lane = 0; lane < BundleWidth; lane++) begin
+      case (rename_if.lane[lane].uop.fu)
+        FuLoad, FuStore, FuAmo: lane_bank[lane] = 2'd2;
+        FuFpu, FuFdiv:          lane_bank[lane] = 2'd3;
+        default:                lane_bank[lane] = (steer[lane] == SteerBank0) ? 2'd0 : 2'd1;
+      endcase
+      if (steer[lane] == SteerAlu) begin
+        lane_bank[lane] = (8'(alu_rank) < alu_to_bank0) ? 2'd0 : 2'd1;
+        if (lane_fire[lane]) begin
+          alu_rank = alu_rank + 3'd1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Ready table
+  // ===========================================================================
+
+  ptag_ref_t [BundleWidth-1:0][NumSrcs-1:0] read_tag;
+  logic      [BundleWidth-1:0][NumSrcs-1:0] read_ready;
+  poison_t   [BundleWidth-1:0][NumSrcs-1:0] read_poison;
+  logic      [BundleWidth-1:0]              busy_valid;
+  ptag_t     [BundleWidth-1:0]              busy_tag;
+
+  always_comb begin
+    for (int lane = 0; lane < BundleWidth; lane++) begin
+      read_tag[lane]   = rename_if.lane[lane].src_tag;
+      busy_valid[lane] = lane_fire[lane] && rename_if.lane[lane].dst_tag.valid;
+      busy_tag[lane]   = rename_if.lane[lane].dst_tag.tag;
+    end
+  end
+
+  dsc_disp_ready u_ready (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .read_tag   (read_tag),
+      .read_ready (read_ready),
+      .read_poison(read_poison),
+      .busy_valid (busy_valid),
+      .busy_tag   (busy_tag),
+      .wake_valid (wake_if.valid),
+      .wake_tag   (wake_if.tag),
+      .wake_poison(wake_if.poison),
+      .clear      (poison_if.clear),
+      .cancel     (poison_if.cancel)
+  );
+
+  // ===========================================================================
+  // Scheduler writes
+  // ===========================================================================
+
+  always_comb begin
+    for (int lane = 0; lane < BundleWidth; lane++) begin
+      sched_if.valid[lane]                  = lane_fire[lane];
+      sched_if.bank[lane]                   = lane_bank[lane];
+      sched_if.entry[lane].payload          = '0;
+      sched_if.entry[lane].payload.thread   = thread;
+      sched_if.entry[lane].payload.rob_id   = lane_rob_id[lane];
+      sched_if.entry[lane].payload.age      = age_q[thread] + age_t'(lane_rank[lane]);
+      sched_if.entry[lane].payload.uop      = rename_if.lane[lane].uop;
+      sched_if.entry[lane].payload.fetch_id = rename_if.lane[lane].fetch_id;
+      sched_if.entry[lane].payload.src_tag  = rename_if.lane[lane].src_tag;
+      sched_if.entry[lane].payload.dst_tag  = rename_if.lane[lane].dst_tag;
+      sched_if.entry[lane].payload.ckpt     = rename_if.lane[lane].ckpt;
+      sched_if.entry[lane].src_ready        = read_ready[lane];
+      sched_if.entry[lane].src_poison       = read_poison[lane];
+    end
+  end
+
+  // ===========================================================================
+  // LSQ credits and allocation
+  // ===========================================================================
+
+  logic [NumThreads-1:0][CreditWidth-1:0] load_credits_q;
+  logic [NumThreads-1:0][CreditWidth-1:0] store_credits_q;
+  logic [           2:0]                  loads_used;
+  logic [           2:0]                  stores_used;
+
+  always_comb begin
+    loads_used  = '0;
+    stores_used = '0;
+    for (int lane = 0; lane < BundleWidth; lane++) begin
+      lsq_alloc_valid[lane]  = lane_fire[lane] && is_memory(rename_if.lane[lane].uop.fu);
+      lsq_alloc[lane].thread = thread;
+      lsq_alloc[lane].rob_id = lane_rob_id[lane];
+      lsq_alloc[lane].age    = age_q[thread] + age_t'(lane_rank[lane]);
+      lsq_alloc[lane].store  = rename_if.lane[lane].uop.fu != FuLoad;
+      if (lsq_alloc_valid[lane]) begin
+        if (rename_if.lane[lane].uop.fu == FuLoad) begin
+          loads_used = loads_used + 3'd1;
+        end else begin
+          stores_used = stores_used + 3'd1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NumThreads; t++) begin
+        load_credits_q[t]  <= CreditWidth'(LoadCredits);
+        store_credits_q[t] <= CreditWidth'(StoreCredits);
+      end
+    end else begin
+      for (int t = 0; t < NumThreads; t++) begin
+        load_credits_q[t] <= load_credits_q[t] + CreditWidth'(lsq_load_credit_return[t])
+            - ((fire && thread == thread_t'(t)) ? CreditWidth'(loads_used) : '0);
+        store_credits_q[t] <= store_credits_q[t] + CreditWidth'(lsq_store_credit_return[t])
+            - ((fire && thread == thread_t'(t)) ? CreditWidth'(stores_used) : '0);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Capture of decode-path uops
+  // ===========================================================================
+
+  always_comb begin
+    capture_if.valid      = fire && !rename_if.trace;
+    capture_if.thread     = thread;
+    capture_if.ctx        = rename_if.ctx;
+    capture_if.lane_valid = rename_if.trace ? '0 : lane_fire;
+    for (int lane = 0; lane < BundleWidth; lane++) begin
+      capture_if.lane[lane].uop         = rename_if.lane[lane].uop;
+      capture_if.lane[lane].rob_id      = lane_rob_id[lane];
+      capture_if.lane[lane].age         = age_q[thread] + age_t'(lane_rank[lane]);
+      capture_if.lane[lane].fetch_id    = rename_if.lane[lane].fetch_id;
+      capture_if.lane[lane].block_start = rename_if.block_start[lane];
+      capture_if.lane[lane].block_end   = rename_if.block_end[lane];
+    end
+  end
+
+  // ===========================================================================
+  // Resources left
+  // ===========================================================================
+
+  always_comb begin
+    avail_if.rows_free = '0;
+    avail_if.rows_used = '0;
+    for (int row = 0; row < RobRows; row++) begin
+      if (row_free_q[row]) begin
+        avail_if.rows_free = avail_if.rows_free + RobRowWidth'(1);
+      end else begin
+        avail_if.rows_used[row_owner_q[row]] = avail_if.rows_used[row_owner_q[row]]
+            + RobRowWidth'(1);
+      end
+    end
+    for (int t = 0; t < NumThreads; t++) begin
+      avail_if.tail_slots[t] = tail_valid_q[t] ? 3'd4 - 3'(tail_col_q[t]) : 3'd0;
+      avail_if.sched_used[t] = 7'(sched_if.count[0][t]) + 7'(sched_if.count[1][t])
+          + 7'(sched_if.count[2][t]) + 7'(sched_if.count[3][t]);
+    end
+    avail_if.bank_free     = bank_room;
+    avail_if.load_credits  = load_credits_q;
+    avail_if.store_credits = store_credits_q;
+  end
+
+endmodule

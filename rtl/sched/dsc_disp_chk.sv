@@ -1,0 +1,152 @@
+// =============================================================================
+// dsc_disp_chk.sv : dispatch allocation assertions
+// =============================================================================
+
+module dsc_disp_chk
+  import dsc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                                           bundle_valid,
+    input thread_t                                                        thread,
+    input logic    [BundleWidth-1:0]                                      lane_valid,
+    input logic                                                           fire,
+    input logic    [            2:0]                                      lane_count,
+    input logic    [            2:0]                                      tail_free,
+    input logic    [            1:0]                                      new_rows,
+    input logic    [            1:0][RobRowWidth-1:0]                     pool_row,
+    input logic    [    RobRows-1:0]                                      row_free_q,
+    input logic    [    RobRows-1:0]                                      row_release,
+    input logic    [ NumThreads-1:0]                                      tail_valid_q,
+    input logic    [ NumThreads-1:0][RobRowWidth-1:0]                     tail_row_q,
+    input logic    [ NumThreads-1:0]                                      flush_valid,
+    input logic    [BundleWidth-1:0]                                      sched_valid,
+    input logic    [BundleWidth-1:0][            1:0]                     sched_bank,
+    input logic    [   NumBanks-1:0][ NumThreads-1:0][BankIndexWidth-1:0] bank_room,
+    input logic    [            2:0]                                      loads_used,
+    input logic    [            2:0]                                      stores_used,
+    input logic    [ NumThreads-1:0][CreditWidth-1:0]                     load_credits_q,
+    input logic    [ NumThreads-1:0][CreditWidth-1:0]                     store_credits_q,
+    input logic    [ NumThreads-1:0][            1:0]                     load_return,
+    input logic    [ NumThreads-1:0]                                      store_return
+);
+
+  // ===========================================================================
+  // Bundle
+  // ===========================================================================
+
+  a_lanes_packed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bundle_valid |-> (lane_valid & (lane_valid + 1'b1)) == '0)
+  else $error("bundle lanes are not packed from lane 0");
+
+  a_flushed_bundle_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bundle_valid && flush_valid[thread] |-> !fire)
+  else $error("bundle of a flushing thread dispatched");
+
+  // ===========================================================================
+  // Dispatch never stalls
+  // ===========================================================================
+
+  // Thread select reserved every resource, so a bundle in D always fits
+  int unsigned pool_rows;
+
+  always_comb begin
+    pool_rows = 0;
+    for (int row = 0; row < RobRows; row++) begin
+      pool_rows += int'(row_free_q[row]);
+    end
+  end
+
+  a_rows_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire |-> int'(lane_count) <= int'(tail_free) + 4 * int'(pool_rows))
+  else $error("bundle needs more ROB rows than are free");
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    int unsigned writes;
+
+    always_comb begin
+      writes = 0;
+      for (int lane = 0; lane < BundleWidth; lane++) begin
+        writes += int'(sched_valid[lane] && sched_bank[lane] == 2'(bank));
+      end
+    end
+
+    a_bank_fits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fire |-> writes <= int'(bank_room[bank][thread]))
+    else $error("bundle needs more entries of bank %0d than the thread may take", bank);
+  end
+
+  a_credits_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire |-> loads_used <= 3'(load_credits_q[thread]) || load_credits_q[thread] > 5'd7)
+  else $error("bundle needs more load credits than the thread holds");
+
+  a_store_credits_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire |-> stores_used <= 3'(store_credits_q[thread]) || store_credits_q[thread] > 5'd7)
+  else $error("bundle needs more store credits than the thread holds");
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_thread
+    a_load_return_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(load_credits_q[t]) + int'(load_return[t]) <= LoadCredits)
+    else $error("thread %0d got back more load credits than it gave out", t);
+
+    a_store_return_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(store_credits_q[t]) + int'(store_return[t]) <= StoreCredits)
+    else $error("thread %0d got back more store credits than it gave out", t);
+
+    a_tail_not_released :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tail_valid_q[t] |-> !row_release[tail_row_q[t]])
+    else $error("open tail row of thread %0d returned to the pool", t);
+  end
+
+  // ===========================================================================
+  // Row pool
+  // ===========================================================================
+
+  a_release_held_row :
+  assert property (@(posedge clk) disable iff (!rst_n) (row_release & row_free_q) == '0)
+  else $error("a free row returned to the pool");
+
+  a_new_rows_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && new_rows != 2'd0 |-> row_free_q[pool_row[0]]
+      && (new_rows == 2'd1 || (row_free_q[pool_row[1]] && pool_row[1] != pool_row[0])))
+  else $error("new row taken that is not free");
+
+endmodule
+
+bind dsc_disp dsc_disp_chk u_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .bundle_valid   (rename_if.valid),
+    .thread         (thread),
+    .lane_valid     (rename_if.lane_valid),
+    .fire           (fire),
+    .lane_count     (lane_count),
+    .tail_free      (tail_free),
+    .new_rows       (new_rows),
+    .pool_row       (pool_row),
+    .row_free_q     (row_free_q),
+    .row_release    (rob_if.row_release),
+    .tail_valid_q   (tail_valid_q),
+    .tail_row_q     (tail_row_q),
+    .flush_valid    (flush_if.valid),
+    .sched_valid    (sched_if.valid),
+    .sched_bank     (sched_if.bank),
+    .bank_room      (bank_room),
+    .loads_used     (loads_used),
+    .stores_used    (stores_used),
+    .load_credits_q (load_credits_q),
+    .store_credits_q(store_credits_q),
+    .load_return    (lsq_load_credit_return),
+    .store_return   (lsq_store_credit_return)
+);

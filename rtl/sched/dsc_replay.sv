@@ -1,0 +1,191 @@
+// =============================================================================
+// dsc_replay.sv : load poison bits, outcomes and resolution filter
+// =============================================================================
+
+module dsc_replay
+  import dsc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    dsc_poison_if.replay  poison_if,
+    dsc_resolve_if.replay resolve_if,
+    dsc_flush_if.unit     flush_if,
+    dsc_ctrl_if.unit      ctrl_if,
+    dsc_event_if.replay   event_if,
+
+    // Load outcome: lane k answers the load issued on LDk five cycles earlier
+    input logic          [NumLoadPorts-1:0] ld_resp_valid,
+    input load_outcome_e [NumLoadPorts-1:0] ld_resp,
+
+    // Branch resolution, one lane per thread
+    input logic     [NumThreads-1:0] res_valid,
+    input resolve_t [NumThreads-1:0] res
+);
+
+  // ===========================================================================
+  // Bit pools
+  // ===========================================================================
+
+  // Each load port draws from its own eight bits; seven loads of a port can be pending
+  localparam int PoolBits = PoisonWidth / NumLoadPorts;
+
+  logic    [PoisonWidth-1:0] busy_q;
+  thread_t [PoisonWidth-1:0] bit_thread_q;
+  age_t    [PoisonWidth-1:0] bit_age_q;
+
+  always_comb begin
+    for (int port = 0; port < NumLoadPorts; port++) begin
+      logic [PoolBits-1:0] pool_free;
+      pool_free = ~busy_q[port*PoolBits+:PoolBits];
+      poison_if.bit_ready[port] = |pool_free;
+      poison_if.bit_id[port]    = poison_id_t'(port * PoolBits);
+      for (int i = PoolBits - 1; i >= 0; i--) begin
+        if (pool_free[i]) begin
+          poison_if.bit_id[port] = poison_id_t'(port * PoolBits + i);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Squash
+  // ===========================================================================
+
+  logic [PoisonWidth-1:0] squashed;
+
+  always_comb begin
+    for (int b = 0; b < PoisonWidth; b++) begin
+      squashed[b] = busy_q[b] && flush_if.valid[bit_thread_q[b]]
+          && (flush_if.all[bit_thread_q[b]]
+          || !age_younger(flush_if.age[bit_thread_q[b]], bit_age_q[b]));
+    end
+  end
+
+  // ===========================================================================
+  // Outcome pipeline
+  // ===========================================================================
+
+  typedef struct packed {
+    logic       valid;
+    poison_id_t bit_id;
+  } stage_t;
+
+  stage_t [NumLoadPorts-1:0][LoadOutcomeLat-1:0] pipe_q;
+  stage_t [NumLoadPorts-1:0][LoadOutcomeLat-1:0] pipe_d;
+
+  // Bits resolved this cycle act in the next one
+  poison_t resolved_d;
+  poison_t hit_d;
+  poison_t resolved_q;
+  poison_t hit_q;
+
+  always_comb begin
+    resolved_d = '0;
+    hit_d      = '0;
+    for (int port = 0; port < NumLoadPorts; port++) begin
+      stage_t last;
+      last = pipe_q[port][LoadOutcomeLat-1];
+      if (last.valid && !squashed[last.bit_id]) begin
+        resolved_d[last.bit_id] = 1'b1;
+        if (ld_resp_valid[port] && ld_resp[port] == LoadHit) begin
+          hit_d[last.bit_id] = 1'b1;
+        end
+      end
+      pipe_d[port][0].valid  = poison_if.load_select[port];
+      pipe_d[port][0].bit_id = poison_if.bit_id[port];
+      for (int stage = 1; stage < LoadOutcomeLat; stage++) begin
+        pipe_d[port][stage] = pipe_q[port][stage-1];
+        if (squashed[pipe_q[port][stage-1].bit_id]) begin
+          pipe_d[port][stage].valid = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pipe_q     <= '0;
+      resolved_q <= '0;
+      hit_q      <= '0;
+    end else begin
+      pipe_q     <= pipe_d;
+      resolved_q <= resolved_d;
+      hit_q      <= hit_d;
+    end
+  end
+
+  // ===========================================================================
+  // Allocation and release
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+    end else begin
+      busy_q <= (busy_q & ~resolved_q & ~squashed);
+      for (int port = 0; port < NumLoadPorts; port++) begin
+        if (poison_if.load_select[port]) begin
+          busy_q[poison_if.bit_id[port]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < NumLoadPorts; port++) begin
+      if (poison_if.load_select[port]) begin
+        bit_thread_q[poison_if.bit_id[port]] <= poison_if.load_thread[port];
+        bit_age_q[poison_if.bit_id[port]]    <= poison_if.load_age[port];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Poison port
+  // ===========================================================================
+
+  // Misses and conflicts are not acted on yet: their bits are freed without a clear
+  assign poison_if.clear  = rst_n ? hit_q : '0;
+  assign poison_if.cancel = '0;
+
+  // ===========================================================================
+  // Replay count and demotion
+  // ===========================================================================
+
+  logic [NumThreads-1:0][1:0] replays;
+
+  always_comb begin
+    replays = '0;
+    for (int b = 0; b < PoisonWidth; b++) begin
+      if (poison_if.cancel[b]) begin
+        replays[bit_thread_q[b]] = replays[bit_thread_q[b]] + 2'd1;
+      end
+    end
+  end
+
+  assign event_if.replays = replays;
+
+  dsc_replay_throttle u_throttle (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .replays  (replays),
+      .threshold(ctrl_if.replay_threshold),
+      .window   (ctrl_if.replay_window),
+      .demote   (poison_if.demote)
+  );
+
+  // ===========================================================================
+  // Resolution filter
+  // ===========================================================================
+
+  // A resolution whose poison meets this cycle's cancel comes from a dropped uop
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      resolve_if.valid[thread] = rst_n && res_valid[thread]
+          && !(|(res[thread].poison & poison_if.cancel));
+      resolve_if.res[thread] = res[thread];
+    end
+  end
+
+endmodule

@@ -1,0 +1,117 @@
+// =============================================================================
+// dsc_replay_chk.sv : poison bit life and load outcome assertions
+// =============================================================================
+
+module dsc_replay_chk
+  import dsc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic          [NumLoadPorts-1:0]                                      load_select,
+    input logic          [NumLoadPorts-1:0]                                      bit_ready,
+    input poison_id_t    [NumLoadPorts-1:0]                                      bit_id,
+    input poison_t                                                               clear,
+    input poison_t                                                               cancel,
+    input logic          [ PoisonWidth-1:0]                                      busy_q,
+    input logic          [ PoisonWidth-1:0]                                      squashed,
+    input logic          [NumLoadPorts-1:0][LoadOutcomeLat-1:0][PoisonIdWidth:0] pipe,
+    input logic          [NumLoadPorts-1:0]                                      ld_resp_valid,
+    input load_outcome_e [NumLoadPorts-1:0]                                      ld_resp
+);
+
+  // A bit lives from select to one cycle after its outcome acts
+  localparam int BitLifeLimit = LoadOutcomeLat + 2;
+
+  // ===========================================================================
+  // Outcomes
+  // ===========================================================================
+
+  // Each stage holds a valid bit above the poison bit of its load
+  logic       [NumLoadPorts-1:0][LoadOutcomeLat-1:0] pipe_valid;
+  poison_id_t [NumLoadPorts-1:0][LoadOutcomeLat-1:0] pipe_bit;
+
+  always_comb begin
+    for (int port = 0; port < NumLoadPorts; port++) begin
+      for (int stage = 0; stage < LoadOutcomeLat; stage++) begin
+        pipe_valid[port][stage] = pipe[port][stage][PoisonIdWidth];
+        pipe_bit[port][stage]   = pipe[port][stage][PoisonIdWidth-1:0];
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NumLoadPorts; port++) begin : g_port
+    logic live_load;
+
+    assign live_load = pipe_valid[port][LoadOutcomeLat-1]
+        && !squashed[pipe_bit[port][LoadOutcomeLat-1]];
+
+    a_outcome_hit_only :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ld_resp_valid[port] |-> ld_resp[port] == LoadHit)
+    else $error("load miss or conflict on LD%0d: not yet supported", port);
+
+    a_outcome_has_load :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ld_resp_valid[port] |-> pipe_valid[port][LoadOutcomeLat-1])
+    else $error("outcome on LD%0d with no load selected five cycles earlier", port);
+
+    a_load_has_outcome :
+    assert property (@(posedge clk) disable iff (!rst_n) live_load |-> ld_resp_valid[port])
+    else $error("load on LD%0d got no outcome five cycles after select", port);
+
+    a_select_free_bit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        load_select[port] |-> bit_ready[port] && !busy_q[bit_id[port]])
+    else $error("load on LD%0d took a bit that was not free", port);
+  end
+
+  a_bits_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_select[0] && load_select[1] |-> bit_id[0] != bit_id[1])
+  else $error("both load ports took one bit");
+
+  a_clear_cancel_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) (clear & cancel) == '0)
+  else $error("one bit both cleared and cancelled");
+
+  a_resolved_bits_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ((clear | cancel) & ~busy_q) == '0)
+  else $error("clear or cancel of a bit that is not allocated");
+
+  // ===========================================================================
+  // Bit life
+  // ===========================================================================
+
+  for (genvar b = 0; b < PoisonWidth; b++) begin : g_bit
+    int unsigned age_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !busy_q[b]) begin
+        age_q <= 0;
+      end else begin
+        age_q <= age_q + 1;
+      end
+    end
+
+    a_bit_returns :
+    assert property (@(posedge clk) disable iff (!rst_n) age_q < BitLifeLimit)
+    else $error("poison bit %0d held past its outcome", b);
+  end
+
+endmodule
+
+bind dsc_replay dsc_replay_chk u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .load_select  (poison_if.load_select),
+    .bit_ready    (poison_if.bit_ready),
+    .bit_id       (poison_if.bit_id),
+    .clear        (poison_if.clear),
+    .cancel       (poison_if.cancel),
+    .busy_q       (busy_q),
+    .squashed     (squashed),
+    .pipe         (pipe_q),
+    .ld_resp_valid(ld_resp_valid),
+    .ld_resp      (ld_resp)
+);
