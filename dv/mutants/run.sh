@@ -16,6 +16,28 @@ waivers=dv/mutants/waived.tsv
 mkdir -p "$work"
 rm -f "$work"/*.result
 
+# prove_equivalent ID FILE COPY: a survivor with a proof job under
+# dv/mutants/equiv/ is EQUIVALENT when the proof passes
+prove_equivalent() {
+  local id=$1 file=$2 copy=$3
+  local job=dv/mutants/equiv/$id.eqy
+  if [[ ! -f $job ]]; then
+    echo "SURVIVED"
+    return
+  fi
+  local dir=$work/$id.equiv
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  sed -e "s#@PACKAGE@#$root/rtl/pkg/dsc_pkg.sv#" \
+    -e "s#@INTERFACES@#$(echo "$root"/rtl/if/*.sv)#" \
+    -e "s#@GOLD@#$root/$file#" -e "s#@GATE@#$copy/$file#" "$job" > "$dir/job.eqy"
+  if (cd "$dir" && timeout "$timeout_s" eqy -f job.eqy > eqy.log 2>&1); then
+    echo "EQUIVALENT"
+  else
+    echo "SURVIVED"
+  fi
+}
+
 # run_one ROW: copy, apply, build, test; writes one result line
 run_one() {
   IFS=$'\t' read -r id unit file line old new test <<< "$1"
@@ -44,7 +66,7 @@ run_one() {
     else
       timeout "$timeout_s" make -C "$copy" --no-print-directory VARIANT="$variant" "$test" >> "$log" 2>&1
       case $? in
-        0) verdict="SURVIVED" ;;
+        0) verdict=$(prove_equivalent "$id" "$file" "$copy") ;;
         124) verdict="TIME-OUT" ;;
         *) verdict="KILLED" ;;
       esac
@@ -53,10 +75,10 @@ run_one() {
 
   printf '%s\t%s\t%s\t%s:%s\n' "$id" "$verdict" "$test" "$file" "$line" > "$work/$id.result"
   printf '%-4s %-9s %-24s %s:%s\n' "$id" "$verdict" "$test" "$file" "$line"
-  [[ $verdict == KILLED ]] && rm -rf "$copy"
+  [[ $verdict == KILLED || $verdict == EQUIVALENT ]] && rm -rf "$copy"
   return 0
 }
-export -f run_one
+export -f run_one prove_equivalent
 export root work variant timeout_s
 
 rows=$(awk -F'\t' '$1 ~ /^[0-9]+$/' "$table")
@@ -80,6 +102,7 @@ if ((${#waived[@]} > 2)); then
 fi
 
 killed=0
+equivalent=0
 survived=0
 waived_count=0
 other=0
@@ -88,6 +111,7 @@ for result in "$work"/*.result; do
   IFS=$'\t' read -r id verdict test place < "$result"
   case $verdict in
     KILLED) killed=$((killed + 1)) ;;
+    EQUIVALENT) equivalent=$((equivalent + 1)) ;;
     SURVIVED)
       if [[ -n ${waived[$id]+set} ]]; then
         echo "waived: $id ${waived[$id]}"
@@ -100,5 +124,5 @@ for result in "$work"/*.result; do
   esac
 done
 
-echo "mutants: $killed killed, $survived survived, $waived_count waived, $other without a verdict"
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived_count waived, $other without a verdict"
 ((survived == 0 && other == 0))
