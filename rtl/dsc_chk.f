@@ -12,3 +12,6 @@ sched/dsc_sched_bank_chk.sv
 sched/dsc_sched_chk.sv
 sched/dsc_replay_chk.sv
 sched/dsc_backend_chk.sv
+fe/dsc_tc_chk.sv
+fe/dsc_tfill_chk.sv
+fe/dsc_tsel_chk.sv

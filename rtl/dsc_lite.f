@@ -49,3 +49,7 @@ sched/dsc_sched.sv
 sched/dsc_replay_throttle.sv
 sched/dsc_replay.sv
 sched/dsc_backend.sv
+fe/dsc_tsel_queue.sv
+fe/dsc_tsel_reserve.sv
+fe/dsc_tsel.sv
+

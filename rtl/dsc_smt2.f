@@ -47,3 +47,11 @@ sched/dsc_sched.sv
 sched/dsc_replay_throttle.sv
 sched/dsc_replay.sv
 sched/dsc_backend.sv
+fe/dsc_tc.sv
+fe/dsc_tfill_buffer.sv
+fe/dsc_tfill_encode.sv
+fe/dsc_tfill.sv
+fe/dsc_tsel_queue.sv
+fe/dsc_tsel_reserve.sv
+fe/dsc_tsel.sv
+

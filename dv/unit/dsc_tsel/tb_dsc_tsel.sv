@@ -1,0 +1,798 @@
+// =============================================================================
+// tb_dsc_tsel.sv : thread select testbench against a queue and select model
+// =============================================================================
+
+module tb_dsc_tsel;
+  import dsc_pkg::*;
+
+  localparam int Entries = QueueLines;
+  localparam int WatchdogCycles = 400000;
+
+  // ===========================================================================
+  // Clock, reset, ports
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  logic [DecodeWidth-1:0]      dec_valid;
+  thread_t                     dec_thread;
+  ctx_t                        dec_ctx;
+  uop_t [DecodeWidth-1:0]      dec_uop;
+  fetch_id_t [DecodeWidth-1:0] dec_fetch_id;
+  logic [DecodeWidth-1:0]      dec_block_start;
+  logic [DecodeWidth-1:0]      dec_block_end;
+  logic [NumThreads-1:0]       dec_ready;
+  logic [NumThreads-1:0]       rename_hold;
+
+  dsc_line_if    line_if ();
+  dsc_bundle_if  bundle_if ();
+  dsc_flush_if   flush_if ();
+  dsc_resolve_if resolve_if ();
+  dsc_avail_if   avail_if ();
+  dsc_ctrl_if    ctrl_if ();
+  dsc_event_if   event_if ();
+
+  dsc_tsel dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dec_valid      (dec_valid),
+      .dec_thread     (dec_thread),
+      .dec_ctx        (dec_ctx),
+      .dec_uop        (dec_uop),
+      .dec_fetch_id   (dec_fetch_id),
+      .dec_block_start(dec_block_start),
+      .dec_block_end  (dec_block_end),
+      .dec_ready      (dec_ready),
+      .rename_hold    (rename_hold),
+      .line_if        (line_if),
+      .bundle_if      (bundle_if),
+      .flush_if       (flush_if),
+      .resolve_if     (resolve_if),
+      .avail_if       (avail_if),
+      .ctrl_if        (ctrl_if),
+      .event_if       (event_if)
+  );
+
+  // ===========================================================================
+  // Failure reporting
+  // ===========================================================================
+
+  int    errors = 0;
+  string first_error = "";
+  int    cycle = 0;
+
+  task automatic fail(string msg);
+    if (errors == 0) first_error = $sformatf("cycle %0d: %s", cycle, msg);
+    errors++;
+    if (errors < 10) $display("ERROR cycle %0d: %s", cycle, msg);
+  endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    #(WatchdogCycles * 10);
+    $display("FAIL tb_dsc_tsel: watchdog expired");
+    $fatal(1);
+  end
+
+  // ===========================================================================
+  // Reference model: queues as lists of lines and groups
+  // ===========================================================================
+
+  typedef struct {
+    bit        trace;
+    tline_t    line;
+    uop_t      guop[DecodeWidth];
+    fetch_id_t gfid[DecodeWidth];
+    bit        gstart[DecodeWidth];
+    bit        gend[DecodeWidth];
+    int        count;
+    int        used;
+    bit        parity;
+    fetch_id_t fetch_id;
+    ctx_t      ctx;
+  } item_t;
+
+  typedef struct {
+    int uops, int_dsts, fp_dsts, muldiv, control, alu, memory, fpu, loads, stores;
+  } need_t;
+
+  typedef struct {
+    bit    valid;
+    int    thread;
+    need_t need;
+  } flight_t;
+
+  item_t   mq[NumThreads][$];
+  bit      m_parity[NumThreads];
+  bit [1:0] m_window[NumThreads];
+  int      m_last;
+  flight_t m_flight[4];
+
+  // Expected bundle register
+  bit                             m_bvalid;
+  int                             m_bthread;
+  bit                             m_btrace;
+  ctx_t                           m_bctx;
+  bundle_lane_t                   m_blane[BundleWidth];
+  int                             m_bcount;
+  int                             m_bint, m_bfp;
+
+  // Statistics
+  int n_short;
+  int n_bundles, n_uops, n_cross, n_livein_stop, n_prio, n_bypass, n_decode;
+  int n_uops_thread[NumThreads];
+
+  function automatic bundle_lane_t trace_lane(item_t it, int s);
+    bundle_lane_t lane;
+    tslot_t sl;
+    sl = it.line.slot[s];
+    lane = '0;
+    lane.valid = 1;
+    lane.uop.pc = it.line.head.seg_base[sl.segment] + pc_t'(sl.offset);
+    lane.uop.rvc = sl.rvc;
+    lane.uop.fu = sl.fu;
+    lane.uop.op = sl.op;
+    lane.uop.dst = sl.dst;
+    lane.uop.imm = sl.imm;
+    lane.uop.pred_taken = sl.pred_taken;
+    for (int i = 0; i < NumSrcs; i++) begin
+      if (sl.src[i].kind == SrcLiveIn || sl.src[i].kind == SrcLiveFirst)
+        lane.uop.src[i] = {1'b1, sl.src[i].value};
+      else if (sl.src[i].kind == SrcLocal)
+        lane.uop.src[i] = {1'b1, it.line.slot[sl.src[i].value[3:0]].dst.areg};
+      else lane.uop.src[i] = '0;
+    end
+    lane.fetch_id = it.fetch_id;
+    lane.tsrc = sl.src;
+    lane.slot = slot_idx_t'(s);
+    lane.line = it.parity;
+    lane.trace_start = (s == 0);
+    lane.trace_end = (s == it.count - 1);
+    lane.block_start = lane.trace_start;
+    lane.block_end = lane.trace_end;
+    lane.last_writer = sl.last_writer;
+    for (int k = 0; k < int'(it.line.head.branches); k++)
+      if (int'(it.line.head.exit_slot[k]) == s) begin
+        lane.exit_valid = 1;
+        lane.exit = 2'(k);
+      end
+    if (lane.trace_end && it.line.head.ends_indirect) begin
+      lane.exit_valid = 1;
+      lane.exit = 2'd3;
+    end
+    return lane;
+  endfunction
+
+  function automatic bundle_lane_t group_lane(item_t it, int k);
+    bundle_lane_t lane;
+    lane = '0;
+    lane.valid = 1;
+    lane.uop = it.guop[k];
+    lane.fetch_id = it.gfid[k];
+    lane.slot = slot_idx_t'(k);
+    lane.block_start = it.gstart[k];
+    lane.block_end = it.gend[k];
+    return lane;
+  endfunction
+
+  function automatic void add_need(ref need_t n, bundle_lane_t lane);
+    n.uops++;
+    if (is_renamed(lane.uop.dst)) begin
+      if (lane.uop.dst.areg.fp) n.fp_dsts++;
+      else n.int_dsts++;
+    end
+    case (lane.uop.fu)
+      FuMul, FuDiv: n.muldiv++;
+      FuBr, FuJal, FuJalr: n.control++;
+      FuLoad, FuStore, FuAmo: n.memory++;
+      FuFpu, FuFdiv: n.fpu++;
+      default: n.alu++;
+    endcase
+    if (lane.uop.fu inside {FuLoad, FuAmo}) n.loads++;
+    if (lane.uop.fu inside {FuStore, FuAmo}) n.stores++;
+  endfunction
+
+  function automatic int rows_for(int uops, int tail);
+    return (uops > tail) ? (uops - tail + 3) / 4 : 0;
+  endfunction
+
+  // The whole bundle must be covered, counting the bundles in R1 to D and, for
+  // tags, the bundle in R1
+  function automatic bit fits(int t, need_t n);
+    int o = 1 - t;
+    need_t own, other;
+    int r1_int, r1_fp, rows_own, rows_other, f0, f1;
+    own = '{default: 0};
+    other = '{default: 0};
+    r1_int = 0;
+    r1_fp = 0;
+    for (int s = 0; s < 4; s++) begin
+      if (!m_flight[s].valid) continue;
+      if (m_flight[s].thread == t) begin
+        own.uops += m_flight[s].need.uops;
+        own.muldiv += m_flight[s].need.muldiv;
+        own.control += m_flight[s].need.control;
+        own.alu += m_flight[s].need.alu;
+        own.memory += m_flight[s].need.memory;
+        own.fpu += m_flight[s].need.fpu;
+        own.loads += m_flight[s].need.loads;
+        own.stores += m_flight[s].need.stores;
+        if (s == 0) begin
+          r1_int = m_flight[s].need.int_dsts;
+          r1_fp = m_flight[s].need.fp_dsts;
+        end
+      end else begin
+        other.uops += m_flight[s].need.uops;
+        other.muldiv += m_flight[s].need.muldiv;
+        other.control += m_flight[s].need.control;
+        other.alu += m_flight[s].need.alu;
+        other.memory += m_flight[s].need.memory;
+        other.fpu += m_flight[s].need.fpu;
+      end
+    end
+    if (r1_int + n.int_dsts > int'(avail_if.int_free[t])) return 0;
+    if (r1_fp + n.fp_dsts > int'(avail_if.fp_free[t])) return 0;
+    rows_own = rows_for(own.uops + n.uops, int'(avail_if.tail_slots[t]));
+    rows_other = rows_for(other.uops, int'(avail_if.tail_slots[o]));
+    if (int'(avail_if.rows_used[t]) + rows_own > int'(ctrl_if.rob_cap[t])) return 0;
+    if (rows_own + rows_other > int'(avail_if.rows_free)) return 0;
+    if (int'(avail_if.sched_used[t]) + own.uops + n.uops > int'(ctrl_if.sched_cap[t])) return 0;
+    f0 = int'(avail_if.bank_free[0][t]);
+    f1 = int'(avail_if.bank_free[1][t]);
+    if (own.muldiv + n.muldiv + own.alu + other.muldiv + other.alu > f0) return 0;
+    if (own.control + n.control + own.alu + other.control + other.alu > f1) return 0;
+    if (own.muldiv + n.muldiv + own.control + n.control + own.alu + n.alu +
+        other.muldiv + other.control + other.alu > f0 + f1) return 0;
+    if (own.memory + n.memory + other.memory > int'(avail_if.bank_free[2][t])) return 0;
+    if (own.fpu + n.fpu + other.fpu > int'(avail_if.bank_free[3][t])) return 0;
+    if (own.loads + n.loads > int'(avail_if.load_credits[t])) return 0;
+    if (own.stores + n.stores > int'(avail_if.store_credits[t])) return 0;
+    return 1;
+  endfunction
+
+  function automatic int occupancy(int t);
+    int occ = int'(avail_if.sched_used[t]);
+    for (int s = 0; s < 4; s++) if (m_flight[s].valid && m_flight[s].thread == t)
+      occ += m_flight[s].need.uops;
+    return occ;
+  endfunction
+
+  // ===========================================================================
+  // Cycle check and model step
+  // ===========================================================================
+
+  bit check_en = 0;
+  item_t incoming;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < NumThreads; t++) begin
+        mq[t].delete();
+        m_parity[t] = 0;
+        m_window[t] = 0;
+      end
+      m_last = 1;
+      m_bvalid = 0;
+      for (int s = 0; s < 4; s++) m_flight[s].valid = 0;
+      if (dec_ready != '0) fail("decode ready during reset");
+    end else if (check_en) begin
+      bit [1:0] clear, redirect, line_in, group_in, has, eligible, favored;
+      item_t list[NumThreads][$];
+      bundle_lane_t cand[NumThreads][BundleWidth];
+      int cand_n[NumThreads], from_first[NumThreads];
+      need_t need[NumThreads];
+      bit sel;
+      int pick;
+
+      // Bundle register
+      if (bundle_if.valid !== m_bvalid) fail($sformatf("bundle valid %0d want %0d", bundle_if.valid, m_bvalid));
+      if (m_bvalid) begin
+        if (bundle_if.thread !== thread_t'(m_bthread)) fail("bundle thread");
+        if (bundle_if.trace !== m_btrace) fail("bundle trace flag");
+        if (bundle_if.ctx !== m_bctx) fail("bundle ctx");
+        if (int'(bundle_if.int_dsts) != m_bint || int'(bundle_if.fp_dsts) != m_bfp) fail("bundle destination counts");
+        for (int k = 0; k < BundleWidth; k++) begin
+          if (bundle_if.lane[k].valid !== (k < m_bcount)) fail($sformatf("lane %0d valid", k));
+          else if (k < m_bcount && bundle_if.lane[k] !== m_blane[k])
+            fail($sformatf("lane %0d content: got %h want %h", k, bundle_if.lane[k], m_blane[k]));
+        end
+        for (int t = 0; t < NumThreads; t++) begin
+          if (int'(event_if.renamed[t]) != (m_bthread == t ? m_bcount : 0)) fail("renamed event");
+          if (int'(event_if.trace_renamed[t]) != (m_bthread == t && m_btrace ? m_bcount : 0))
+            fail("trace renamed event");
+        end
+      end else if (event_if.renamed != '0 || event_if.trace_renamed != '0) fail("idle events");
+
+      for (int t = 0; t < NumThreads; t++) begin
+        bit lf;
+        redirect[t] = resolve_if.valid[t] && resolve_if.res[t].mispredict;
+        clear[t] = flush_if.valid[t] || redirect[t];
+        lf = line_if.valid && line_if.thread == t;
+        if (int'(line_if.lines_free[t]) != Entries - mq[t].size()) fail($sformatf("lines free[%0d] %0d want %0d", t, line_if.lines_free[t], Entries - mq[t].size()));
+        if (dec_ready[t] !== (!clear[t] && (Entries - mq[t].size()) > int'(lf)))
+          fail($sformatf("dec_ready[%0d]", t));
+        line_in[t] = lf && !clear[t];
+        if (line_in[t] && mq[t].size() >= Entries) fail("line sent into a full queue");
+        group_in[t] = (dec_valid != 0) && dec_thread == t && dec_ready[t];
+        if (line_if.block_done[t] !== (group_in[t] && ((dec_valid & dec_block_end) != 0)))
+          fail("block done");
+      end
+
+      // Candidates
+      for (int t = 0; t < NumThreads; t++) begin
+        list[t] = mq[t];
+        if (line_in[t]) begin
+          item_t it;
+          it = incoming;
+          it.parity = m_parity[t];
+          list[t].push_back(it);
+        end
+        cand_n[t] = 0;
+        from_first[t] = 0;
+        need[t] = '{default: 0};
+        has[t] = list[t].size() > 0;
+        if (has[t]) begin
+          if (!list[t][0].trace) begin
+            for (int k = 0; k < list[t][0].count; k++) cand[t][k] = group_lane(list[t][0], k);
+            cand_n[t] = list[t][0].count;
+          end else begin
+            automatic int live = 0;
+            automatic int pos = list[t][0].used;
+            automatic int which = 0;
+            while (cand_n[t] < BundleWidth) begin
+              int fu;
+              if (which == 0 && pos >= list[t][0].count) begin
+                if (list[t].size() < 2 || !list[t][1].trace) break;
+                which = 1;
+                pos = 0;
+              end
+              if (which == 1 && pos >= list[t][1].count) break;
+              fu = int'(list[t][which].line.slot[pos].first_uses);
+              if (live + fu > BundleMaxLiveIns) begin
+                n_livein_stop++;
+                break;
+              end
+              live += fu;
+              cand[t][cand_n[t]] = trace_lane(list[t][which], pos);
+              if (which == 0) from_first[t]++;
+              cand_n[t]++;
+              pos++;
+            end
+          end
+          for (int k = 0; k < cand_n[t]; k++) add_need(need[t], cand[t][k]);
+        end
+        eligible[t] = ctrl_if.thread_en[t] && has[t] && cand_n[t] > 0 && fits(t, need[t]) &&
+                      !rename_hold[t] && !clear[t];
+        favored[t] = eligible[t] && m_window[t] != 0;
+      end
+
+      // Choice
+      sel = eligible != 0;
+      pick = 1 - m_last;
+      if (favored != 0) begin
+        if (favored != 2'b11) pick = favored[1];
+      end else if (eligible != 2'b11) pick = eligible[1];
+      else if (!ctrl_if.policy_rr && occupancy(0) != occupancy(1))
+        pick = (occupancy(1) < occupancy(0)) ? 1 : 0;
+
+      // Step
+      for (int s = 3; s > 0; s--) m_flight[s] = m_flight[s-1];
+      m_flight[0].valid = sel;
+      m_bvalid = sel;
+      if (sel) begin
+        automatic int t = pick;
+        if (favored[t]) n_prio++;
+        m_flight[0].thread = t;
+        m_flight[0].need = need[t];
+        m_last = t;
+        m_bthread = t;
+        m_btrace = list[t][0].trace;
+        m_bctx = list[t][0].ctx;
+        m_bcount = cand_n[t];
+        m_bint = need[t].int_dsts;
+        m_bfp = need[t].fp_dsts;
+        for (int k = 0; k < cand_n[t]; k++) m_blane[k] = cand[t][k];
+        n_bundles++;
+        n_uops += cand_n[t];
+        n_uops_thread[t] += cand_n[t];
+        if (!m_btrace) n_decode++;
+        if (mq[t].size() == 0) n_bypass++;
+        if (m_btrace && cand_n[t] > from_first[t]) n_cross++;
+        if (m_btrace && cand_n[t] < BundleWidth) begin
+          automatic int held;
+          held = list[t][0].count - list[t][0].used;
+          if (list[t].size() > 1 && list[t][1].trace) held += list[t][1].count;
+          if (held >= BundleWidth && live_max * BundleWidth <= BundleMaxLiveIns) n_short++;
+        end
+        // Consume
+        if (!list[t][0].trace) void'(list[t].pop_front());
+        else begin
+          automatic int left = list[t][0].count - list[t][0].used;
+          if (cand_n[t] >= left) begin
+            automatic int rest = cand_n[t] - left;
+            void'(list[t].pop_front());
+            if (rest > 0) begin
+              list[t][0].used = rest;
+              if (rest == list[t][0].count) void'(list[t].pop_front());
+            end
+          end else list[t][0].used += cand_n[t];
+        end
+      end
+      for (int t = 0; t < NumThreads; t++) begin
+        if (line_in[t]) m_parity[t] = !m_parity[t];
+        if (clear[t]) mq[t].delete();
+        else begin
+          mq[t] = list[t];
+          if (group_in[t]) begin
+            item_t g;
+            g.trace = 0;
+            g.count = $countones(dec_valid);
+            g.used = 0;
+            g.parity = 0;
+            g.ctx = dec_ctx;
+            g.fetch_id = dec_fetch_id[0];
+            for (int k = 0; k < DecodeWidth; k++) begin
+              g.guop[k] = dec_uop[k];
+              g.gfid[k] = dec_fetch_id[k];
+              g.gstart[k] = dec_block_start[k];
+              g.gend[k] = dec_block_end[k];
+            end
+            mq[t].push_back(g);
+          end
+        end
+        if (flush_if.valid[t] || (sel && pick == t)) m_window[t] = 0;
+        else m_window[t] = {m_window[t][0], redirect[t]};
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  // Front end model: one request a cycle, a line in the next cycle
+  bit       f1_pending;
+  int       f1_thread;
+  int       line_len_min = 1, line_len_max = 16;
+  int       live_max = 3;
+  int       first_rate = 25;
+  bit [1:0] trace_mode = 2'b11;
+  bit [1:0] decode_mode = 2'b00;
+  int       request_rate = 80;
+  int       decode_rate = 50;
+  int       flush_rate = 0;
+  int       resolve_rate = 0;
+  int       hold_rate = 0;
+  bit       tight = 0;
+
+  function automatic tline_t random_line(int count);
+    tline_t line;
+    logic [$bits(tline_t)-1:0] bits;
+    int slot_of[TraceMaxBranches];
+    for (int i = 0; i < $bits(tline_t); i += 32) bits[i+:32] = $urandom;
+    line = bits;
+    line.head.count = 5'(count);
+    line.head.branches = 2'($urandom_range(0, count < 3 ? count : 3));
+    for (int k = 0; k < TraceMaxBranches; k++) line.head.exit_slot[k] = slot_idx_t'(k < int'(line.head.branches) ? 0 : $urandom);
+    if (line.head.branches != 0) begin
+      int next = 0;
+      for (int k = 0; k < int'(line.head.branches); k++) begin
+        next = $urandom_range(next, count - int'(line.head.branches) + k);
+        line.head.exit_slot[k] = slot_idx_t'(next);
+        next++;
+      end
+    end
+    for (int s = 0; s < count; s++) begin
+      int firsts = 0;
+      for (int i = 0; i < NumSrcs; i++) begin
+        src_kind_e kind;
+        kind = src_kind_e'($urandom_range(0, 3));
+        if (kind == SrcLiveFirst && $urandom_range(0, 99) >= first_rate) kind = SrcLiveIn;
+        if ($urandom_range(0, 99) < first_rate - 25) kind = SrcLiveFirst;
+        if (kind == SrcLocal && s == 0) kind = SrcLiveIn;
+        if (kind == SrcLiveFirst && firsts >= live_max) kind = SrcLiveIn;
+        line.slot[s].src[i].kind = kind;
+        if (kind == SrcLocal) line.slot[s].src[i].value = 6'($urandom_range(0, s - 1));
+        if (kind == SrcLiveFirst) firsts++;
+      end
+      line.slot[s].first_uses = 2'(firsts);
+      line.slot[s].fu = fu_e'($urandom_range(0, 12));
+    end
+    return line;
+  endfunction
+
+  function automatic uop_t random_uop();
+    uop_t u;
+    logic [$bits(uop_t)-1:0] bits;
+    for (int i = 0; i < $bits(uop_t); i += 32) bits[i+:32] = $urandom;
+    u = bits;
+    u.fu = fu_e'($urandom_range(0, 12));
+    return u;
+  endfunction
+
+  task automatic set_avail(bit plenty);
+    for (int t = 0; t < NumThreads; t++) begin
+      avail_if.int_free[t] = plenty ? 8'd97 : 8'($urandom_range(0, 12));
+      avail_if.fp_free[t] = plenty ? 8'd64 : 8'($urandom_range(0, 8));
+      avail_if.rows_used[t] = plenty ? 6'd0 : 6'($urandom_range(0, 30));
+      avail_if.tail_slots[t] = 3'($urandom_range(0, 4));
+      avail_if.sched_used[t] = plenty ? 7'd0 : 7'($urandom_range(0, 50));
+      avail_if.load_credits[t] = plenty ? 5'd24 : 5'($urandom_range(0, 8));
+      avail_if.store_credits[t] = plenty ? 5'd16 : 5'($urandom_range(0, 6));
+      for (int b = 0; b < NumBanks; b++)
+        avail_if.bank_free[b][t] = plenty ? 5'd18 : 5'($urandom_range(0, 18));
+      ctrl_if.rob_cap[t] = plenty ? 6'd28 : 6'($urandom_range(2, 30));
+      ctrl_if.sched_cap[t] = plenty ? 7'd48 : 7'($urandom_range(6, 60));
+    end
+    avail_if.rows_free = plenty ? 6'd56 : 6'($urandom_range(0, 20));
+  endtask
+
+  task automatic idle_inputs();
+    dec_valid = '0;
+    dec_thread = 0;
+    dec_ctx = '0;
+    dec_uop = '0;
+    dec_fetch_id = '0;
+    dec_block_start = '0;
+    dec_block_end = '0;
+    rename_hold = '0;
+    line_if.valid = 0;
+    line_if.thread = 0;
+    line_if.line = '0;
+    line_if.fetch_id = '0;
+    line_if.ctx = '0;
+    flush_if.valid = '0;
+    flush_if.all = '0;
+    flush_if.age = '0;
+    flush_if.invalidate = 0;
+    flush_if.arch_map = '0;
+    flush_if.oldest_valid = '0;
+    flush_if.oldest_age = '0;
+    resolve_if.valid = '0;
+    resolve_if.res = '0;
+    ctrl_if.trace_en = 1;
+    ctrl_if.thread_en = 2'b11;
+    ctrl_if.policy_rr = 0;
+    ctrl_if.replay_threshold = '0;
+    ctrl_if.replay_window = '0;
+    ctrl_if.decode_hysteresis = '0;
+    ctrl_if.decode_en = 2'b11;
+    ctrl_if.tc_clock_en = 1;
+    ctrl_if.fill_clock_en = 1;
+    set_avail(1);
+    f1_pending = 0;
+  endtask
+
+  // One cycle of stimulus, set at the falling edge
+  bit group_hold;
+
+  task automatic drive_cycle();
+    bit [1:0] redirect, ok;
+    @(negedge clk);
+
+    // Events of this cycle
+    flush_if.valid = {$urandom_range(0, 999) < flush_rate, $urandom_range(0, 999) < flush_rate};
+    resolve_if.valid = {$urandom_range(0, 999) < resolve_rate, $urandom_range(0, 999) < resolve_rate};
+    resolve_if.res[0].mispredict = $urandom_range(0, 3) != 0;
+    resolve_if.res[1].mispredict = $urandom_range(0, 3) != 0;
+    rename_hold = {$urandom_range(0, 99) < hold_rate, $urandom_range(0, 99) < hold_rate};
+    if (tight && $urandom_range(0, 3) == 0) set_avail($urandom_range(0, 2) == 0);
+
+    // F2: the line requested last cycle
+    line_if.valid = f1_pending;
+    if (f1_pending) begin
+      line_if.thread = thread_t'(f1_thread);
+      line_if.line = random_line($urandom_range(line_len_min, line_len_max));
+      line_if.fetch_id = fetch_id_t'($urandom);
+      line_if.ctx = ctx_t'($urandom);
+      incoming.trace = 1;
+      incoming.line = line_if.line;
+      incoming.count = int'(line_if.line.head.count);
+      incoming.used = 0;
+      incoming.fetch_id = line_if.fetch_id;
+      incoming.ctx = line_if.ctx;
+    end
+
+    // F1: a request is taken under the rule of the trace cache
+    for (int t = 0; t < NumThreads; t++)
+      redirect[t] = resolve_if.valid[t] && resolve_if.res[t].mispredict;
+    #1;
+    for (int t = 0; t < NumThreads; t++) begin
+      bit f2_line;
+      f2_line = line_if.valid && line_if.thread == t;
+      ok[t] = trace_mode[t] && !flush_if.valid[t] &&
+              (redirect[t] || (int'(line_if.lines_free[t]) > int'(f2_line) && !redirect[1-t]));
+    end
+    f1_pending = 0;
+    if (ok != 0 && $urandom_range(0, 99) < request_rate) begin
+      f1_pending = 1;
+      f1_thread = (ok == 2'b11) ? $urandom_range(0, 1) : ok[1];
+    end
+
+    // Decode group, held until taken
+    if (!group_hold) begin
+      dec_valid = '0;
+      if (decode_mode != 0 && $urandom_range(0, 99) < decode_rate) begin
+        automatic int n = $urandom_range(1, DecodeWidth);
+        dec_thread = (decode_mode == 2'b11) ? thread_t'($urandom_range(0, 1)) : thread_t'(decode_mode[1]);
+        dec_ctx = ctx_t'($urandom);
+        for (int k = 0; k < DecodeWidth; k++) begin
+          dec_valid[k] = k < n;
+          dec_uop[k] = random_uop();
+          dec_fetch_id[k] = fetch_id_t'($urandom);
+          dec_block_start[k] = $urandom_range(0, 3) == 0;
+          dec_block_end[k] = $urandom_range(0, 3) == 0;
+        end
+        group_hold = 1;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (dec_valid != 0 && dec_ready[dec_thread]) group_hold <= 0;
+  end
+
+  // One process drives every cycle; the sequence below asks it for cycles
+  int cycles_due = 0;
+
+  initial begin
+    forever begin
+      wait (cycles_due > 0);
+      drive_cycle();
+      cycles_due--;
+    end
+  end
+
+  task automatic run(int cycles);
+    cycles_due = cycles;
+    wait (cycles_due == 0);
+  endtask
+
+  task automatic drain();
+    int saved_rate = request_rate;
+    request_rate = 0;
+    decode_rate = 0;
+    run(20);
+    request_rate = saved_rate;
+  endtask
+
+  // ===========================================================================
+  // Directed cases
+  // ===========================================================================
+
+  task automatic case_throughput();
+    int start_uops, start_cycle;
+    trace_mode = 2'b01;
+    decode_mode = 2'b00;
+    line_len_min = 16;
+    line_len_max = 16;
+    live_max = 1;
+    request_rate = 100;
+    run(10);
+    start_uops = n_uops;
+    start_cycle = cycle;
+    n_short = 0;
+    run(300);
+    if (n_short != 0) fail($sformatf("%0d bundles under six uops with six held", n_short));
+    if (n_uops - start_uops < 59 * 30)
+      fail($sformatf("one thread renamed %0d uops in 300 cycles", n_uops - start_uops));
+    $display("throughput 16-uop lines: %0.2f uops a cycle", real'(n_uops - start_uops) / 300.0);
+    // Nine-uop lines need bundles across a line boundary
+    line_len_min = 9;
+    line_len_max = 9;
+    start_uops = n_uops;
+    start_cycle = n_cross;
+    run(300);
+    if (n_cross == start_cycle) fail("no bundle crossed a line boundary");
+    if (n_short != 0) fail($sformatf("%0d bundles under six uops with six held", n_short));
+    $display("throughput 9-uop lines: %0.2f uops a cycle", real'(n_uops - start_uops) / 300.0);
+    drain();
+  endtask
+
+  task automatic case_live_ins();
+    int stops;
+    trace_mode = 2'b11;
+    line_len_min = 16;
+    line_len_max = 16;
+    live_max = 3;
+    first_rate = 100;
+    stops = n_livein_stop;
+    run(300);
+    first_rate = 25;
+    if (n_livein_stop == stops) fail("no bundle ended at the live-in limit");
+    drain();
+  endtask
+
+  // A repairing thread's first line bypasses an empty queue and wins R1
+  task automatic case_repair_priority();
+    int prio;
+    trace_mode = 2'b11;
+    line_len_min = 4;
+    line_len_max = 16;
+    resolve_rate = 30;
+    prio = n_prio;
+    run(2000);
+    resolve_rate = 0;
+    if (n_prio == prio) fail("repair priority never applied");
+    drain();
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    group_hold = 0;
+    idle_inputs();
+    repeat (4) @(negedge clk);
+    check_en = 1;
+    rst_n = 1;
+
+    // Access in the first cycle after reset
+    dec_valid = 4'b0011;
+    dec_thread = 0;
+    dec_block_start = 4'b0001;
+    dec_block_end = 4'b0010;
+    dec_uop[0] = random_uop();
+    dec_uop[1] = random_uop();
+    group_hold = 1;
+    @(posedge clk);
+    if (!dec_ready[0]) fail("decode not ready in the first cycle after reset");
+
+    case_throughput();
+    case_live_ins();
+    case_repair_priority();
+
+    // Random mixes
+    for (int phase = 0; phase < 8; phase++) begin
+      trace_mode = 2'($urandom_range(0, 3));
+      decode_mode = ~trace_mode;
+      line_len_min = 1;
+      line_len_max = 16;
+      live_max = 3;
+      request_rate = $urandom_range(30, 100);
+      decode_rate = $urandom_range(30, 100);
+      flush_rate = $urandom_range(0, 20);
+      resolve_rate = $urandom_range(0, 30);
+      hold_rate = $urandom_range(0, 20);
+      tight = phase % 2;
+      ctrl_if.policy_rr = phase[1];
+      ctrl_if.thread_en = (phase == 5) ? 2'b01 : 2'b11;
+      if (!tight) set_avail(1);
+      run(3000);
+      drain();
+      if (phase == 3) begin
+        // Reset in mid-traffic
+        request_rate = 90;
+        decode_rate = 90;
+        run(50);
+        @(negedge clk);
+        rst_n = 0;
+        repeat (3) @(negedge clk);
+        rst_n = 1;
+        f1_pending = 0;
+        run(50);
+        drain();
+      end
+    end
+
+    $display("tb_dsc_tsel: %0d bundles, %0d uops (%0d/%0d), %0d across lines, %0d live-in stops, %0d priority, %0d bypass, %0d decode",
+             n_bundles, n_uops, n_uops_thread[0], n_uops_thread[1], n_cross, n_livein_stop, n_prio,
+             n_bypass, n_decode);
+    if (errors == 0) begin
+      $display("PASS tb_dsc_tsel");
+      $finish;
+    end else begin
+      $display("FAIL tb_dsc_tsel: %s", first_error);
+      $fatal(1);
+    end
+  end
+
+endmodule

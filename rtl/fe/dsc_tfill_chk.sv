@@ -1,0 +1,107 @@
+// =============================================================================
+// dsc_tfill_chk.sv : trace build assertions
+// =============================================================================
+
+module dsc_tfill_chk
+  import dsc_pkg::*;
+#(
+    parameter int Depth = 48
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         fill_valid,
+    input logic                         fill_ready,
+    input logic   [TcSetWidth-1:0]      fill_set,
+    input ttag_t                        fill_tag,
+    input tline_t                       fill_line,
+    input logic                         invalidate,
+    input logic                         notice_valid,
+    input logic                         enable,
+    input logic                         installing,
+    input logic   [NumThreads-1:0]      head_valid,
+    input logic   [NumThreads-1:0]      pop,
+    input logic   [NumThreads-1:0][5:0] count,
+    input logic   [NumThreads-1:0][5:0] unconfirmed,
+    input logic   [NumThreads-1:0][5:0] ready_blocks,
+    input logic   [NumThreads-1:0][5:0] squashed,
+    input logic   [NumThreads-1:0][5:0] kept,
+    input logic   [NumThreads-1:0][5:0] head,
+    input logic   [NumThreads-1:0][5:0] tail
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Install handshake
+  // ===========================================================================
+
+  a_fill_held :
+  assert property (fill_valid && !fill_ready && !invalidate |=> fill_valid && $stable(
+      fill_set
+  ) && $stable(
+      fill_tag
+  ) && $stable(
+      fill_line
+  ));
+  a_fill_tag_valid :
+  assert property (fill_valid |-> fill_tag.valid && (fill_tag.count != '0)
+      && (fill_tag.count <= 5'(TraceSlots)) && (fill_line.head.count == fill_tag.count));
+  a_notice :
+  assert property (fill_valid && fill_ready && !invalidate |=> notice_valid);
+  a_no_notice :
+  assert property (!(fill_valid && fill_ready && !invalidate) |=> !notice_valid);
+  a_invalidate_drops :
+  assert property (invalidate |=> !fill_valid);
+
+  // ===========================================================================
+  // Capture buffers
+  // ===========================================================================
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_buffer
+    a_count :
+    assert property (count[t] <= 6'(Depth));
+    a_unconfirmed :
+    assert property (unconfirmed[t] <= count[t]);
+    a_blocks :
+    assert property (ready_blocks[t] <= count[t] - unconfirmed[t]);
+    a_pointers :
+    assert property (((32'(head[t]) + 32'(count[t])) % Depth) == 32'(tail[t]));
+
+    // Captured uops are younger than every held one, so a squash takes them all
+    a_squash_order :
+    assert property (squashed[t] != '0 |-> kept[t] == '0);
+
+    // The encoder takes a retired uop every cycle that it can
+    a_progress :
+    assert property (enable && !installing && !invalidate && (head_valid != '0) |-> pop != '0);
+  end
+
+endmodule
+
+bind dsc_tfill dsc_tfill_chk #(
+    .Depth(CaptureDepth)
+) u_dsc_tfill_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .fill_valid  (fill_if.valid),
+    .fill_ready  (fill_if.ready),
+    .fill_set    (fill_if.set),
+    .fill_tag    (fill_if.tag),
+    .fill_line   (fill_if.line),
+    .invalidate  (flush_if.invalidate),
+    .notice_valid(fill_valid),
+    .enable      (ctrl_if.fill_clock_en),
+    .installing  (u_encode.installing),
+    .head_valid  (head_valid),
+    .pop         (pop),
+    .count       ({g_buffer[1].u_buffer.count, g_buffer[0].u_buffer.count}),
+    .unconfirmed ({g_buffer[1].u_buffer.unconfirmed, g_buffer[0].u_buffer.unconfirmed}),
+    .ready_blocks({g_buffer[1].u_buffer.ready_blocks, g_buffer[0].u_buffer.ready_blocks}),
+    .squashed    ({g_buffer[1].u_buffer.squashed, g_buffer[0].u_buffer.squashed}),
+    .kept        ({g_buffer[1].u_buffer.kept, g_buffer[0].u_buffer.kept}),
+    .head        ({g_buffer[1].u_buffer.head, g_buffer[0].u_buffer.head}),
+    .tail        ({g_buffer[1].u_buffer.tail, g_buffer[0].u_buffer.tail})
+);

@@ -1,0 +1,356 @@
+// =============================================================================
+// dsc_tfill_encode.sv : trace encoder and install, one uop a cycle
+// =============================================================================
+
+module dsc_tfill_encode
+  import dsc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+    input logic invalidate,
+
+    // Oldest retired entry of each thread
+    input  logic [NumThreads-1:0] head_valid,
+    input  uop_t [NumThreads-1:0] head_uop,
+    input  logic [NumThreads-1:0] head_start,
+    input  logic [NumThreads-1:0] head_end,
+    input  ctx_t [NumThreads-1:0] head_ctx,
+    input  logic [NumThreads-1:0] head_bad,
+    output logic [NumThreads-1:0] pop,
+
+    output logic             active,
+           dsc_fill_if.tfill fill_if,
+
+    // Install notice
+    output logic                           fill_valid,
+    output thread_t                        fill_thread,
+    output pc_t                            fill_pc,
+    output ctx_t                           fill_ctx,
+    output logic    [                 1:0] fill_branches,
+    output logic    [TraceMaxBranches-1:0] fill_dirs,
+    output logic    [                 4:0] fill_count,
+    output pc_t                            fill_next_pc
+);
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+
+  typedef logic [ArchIndexWidth-1:0] arch_idx_t;
+
+  // Exits at or after the given one are still open
+  function automatic logic [TraceExits-1:0] open_exits(logic [1:0] closed);
+    return 4'b1111 << closed;
+  endfunction
+
+  function automatic pc_t branch_target(pc_t pc, uimm_t imm);
+    pc_t offset;
+    if (imm.upper) begin
+      offset = pc_t'({{(PcWidth - 32) {imm.value[19]}}, imm.value, 12'b0});
+    end else begin
+      offset = pc_t'({{(PcWidth - 20) {imm.value[19]}}, imm.value});
+    end
+    return pc + offset;
+  endfunction
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+
+  logic                        busy;
+  logic                        building;
+  logic                        installing;
+  thread_t                     current;
+  thread_t                     last_thread;
+
+  tline_t                      line;
+  logic                        dropped;
+  logic      [            4:0] slots;
+  logic      [            1:0] branches;
+  logic      [            2:0] segment;
+  logic                        redirected;
+  ctx_t                        block_ctx;
+  thread_t                     block_thread;
+
+  logic      [NumArchRegs-1:0] writer_valid;
+  slot_idx_t                   writer_slot  [NumArchRegs];
+  logic      [NumArchRegs-1:0] live_seen;
+
+  pc_t                         last_pc;
+  logic                        last_rvc;
+  fu_e                         last_fu;
+  uimm_t                       last_imm;
+  logic                        last_taken;
+
+  // ===========================================================================
+  // Entry selection
+  // ===========================================================================
+
+  thread_t                     chosen;
+  logic                        step;
+  uop_t                        entry_uop;
+  logic                        entry_start;
+  logic                        entry_end;
+  ctx_t                        entry_ctx;
+  logic                        entry_bad;
+
+  always_comb begin
+    chosen = current;
+    if (!busy) begin
+      chosen = (head_valid[0] && head_valid[1]) ? !last_thread : head_valid[1];
+    end
+  end
+
+  assign step        = enable && !installing && head_valid[chosen] && !invalidate;
+  assign entry_uop   = head_uop[chosen];
+  assign entry_start = head_start[chosen];
+  assign entry_end   = head_end[chosen];
+  assign entry_ctx   = head_ctx[chosen];
+  assign entry_bad   = head_bad[chosen];
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_pop
+    assign pop[t] = step && (chosen == thread_t'(t));
+  end
+
+  // ===========================================================================
+  // Slot encode
+  // ===========================================================================
+
+  logic                        fresh;
+  logic                        in_block;
+  slot_idx_t                   index;
+  logic      [            4:0] index_wide;
+  logic      [            1:0] closed;
+  logic      [            2:0] seg_now;
+  logic                        seg_new;
+  pc_t                         seg_base;
+  pc_t                         offset;
+  tslot_t                      slot;
+  logic                        violation;
+  logic                        block_over;
+  logic      [NumArchRegs-1:0] seen_next;
+
+  assign fresh      = entry_start;
+  assign in_block   = fresh || building;
+  assign index_wide = fresh ? 5'd0 : slots;
+  assign index      = index_wide[3:0];
+  assign closed     = fresh ? 2'd0 : branches;
+  assign seg_new    = fresh || redirected;
+  assign seg_now    = fresh ? 3'd0 : (redirected ? segment + 3'd1 : segment);
+  assign seg_base   = seg_new ? entry_uop.pc : line.head.seg_base[seg_now[1:0]];
+  assign offset     = entry_uop.pc - seg_base;
+
+  always_comb begin
+    slot            = '0;
+    slot.segment    = seg_now[1:0];
+    slot.offset     = offset[5:0];
+    slot.rvc        = entry_uop.rvc;
+    slot.fu         = entry_uop.fu;
+    slot.op         = entry_uop.op;
+    slot.dst        = entry_uop.dst;
+    slot.imm        = entry_uop.imm;
+    slot.pred_taken = entry_uop.pred_taken;
+    seen_next       = fresh ? '0 : live_seen;
+
+    // Earlier slot, first use of a live-in, or a later use of one
+    for (int i = 0; i < NumSrcs; i++) begin
+      arch_idx_t reg_index;
+      reg_index = map_index(entry_uop.src[i].areg);
+      if (!is_renamed(entry_uop.src[i])) begin
+        slot.src[i] = '{kind: SrcNone, value: '0};
+      end else if (!fresh && writer_valid[reg_index]) begin
+        slot.src[i] = '{kind: SrcLocal, value: {2'b0, writer_slot[reg_index]}};
+      end else if (seen_next[reg_index]) begin
+        slot.src[i] = '{kind: SrcLiveIn, value: entry_uop.src[i].areg};
+      end else begin
+        slot.src[i]          = '{kind: SrcLiveFirst, value: entry_uop.src[i].areg};
+        seen_next[reg_index] = 1'b1;
+        slot.first_uses      = slot.first_uses + 2'd1;
+      end
+    end
+
+    if (is_renamed(entry_uop.dst)) begin
+      slot.last_writer = open_exits(closed);
+    end
+  end
+
+  // Where the trace rule ends a trace, the front end must have ended the block
+  assign block_over = (index_wide == 5'd15) || (entry_uop.fu == FuJalr)
+      || ((entry_uop.fu == FuBr) && (closed == 2'd2));
+
+  assign violation = (index_wide > 5'd15) || (seg_now > 3'd3) || (offset[PcWidth-1:6] != '0)
+      || is_serializing(
+      entry_uop.fu
+  ) || entry_bad || (!fresh && (entry_ctx != block_ctx)) || (block_over && !entry_end);
+
+  // ===========================================================================
+  // Block state
+  // ===========================================================================
+
+  logic      finish;
+  logic      encode_clk;
+  arch_idx_t dst_index;
+
+  assign dst_index = map_index(entry_uop.dst.areg);
+  assign finish    = step && in_block && entry_end && !(dropped && !fresh) && !violation;
+
+  dsc_clock_gate u_encode_gate (
+      .clk        (clk),
+      .enable     (step),
+      .test_enable(1'b0),
+      .gated_clk  (encode_clk)
+  );
+
+  always_ff @(posedge encode_clk) begin
+    if (step && in_block) begin
+      if (fresh) begin
+        line                  <= '0;
+        block_ctx             <= entry_ctx;
+        block_thread          <= chosen;
+        line.head.seg_base[0] <= entry_uop.pc;
+      end else if (seg_new && (seg_now <= 3'd3)) begin
+        line.head.seg_base[seg_now[1:0]] <= entry_uop.pc;
+      end
+
+      if (index_wide <= 5'd15) begin
+        line.slot[index] <= slot;
+      end
+
+      // The previous writer of the destination stops being last for open exits
+      if (is_renamed(entry_uop.dst) && !fresh && writer_valid[dst_index]) begin
+        line.slot[writer_slot[dst_index]].last_writer <=
+            line.slot[writer_slot[dst_index]].last_writer & ~open_exits(closed);
+      end
+
+      if ((entry_uop.fu == FuBr) && (closed <= 2'd2)) begin
+        line.head.exit_slot[closed] <= index;
+        line.head.dirs[closed]      <= entry_uop.pred_taken;
+      end
+
+      if (is_renamed(entry_uop.dst)) begin
+        writer_slot[dst_index] <= index;
+      end
+      live_seen  <= seen_next;
+      segment    <= seg_now;
+      redirected <= ((entry_uop.fu == FuBr) && entry_uop.pred_taken) || (entry_uop.fu == FuJal);
+      slots      <= index_wide + 5'd1;
+      branches   <= closed + 2'((entry_uop.fu == FuBr) && (closed <= 2'd2));
+      last_pc    <= entry_uop.pc;
+      last_rvc   <= entry_uop.rvc;
+      last_fu    <= entry_uop.fu;
+      last_imm   <= entry_uop.imm;
+      last_taken <= entry_uop.pred_taken;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writer_valid <= '0;
+    end else if (step && in_block) begin
+      if (fresh) begin
+        writer_valid <= '0;
+      end
+      if (is_renamed(entry_uop.dst)) begin
+        writer_valid[dst_index] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy        <= 1'b0;
+      building    <= 1'b0;
+      installing  <= 1'b0;
+      dropped     <= 1'b0;
+      current     <= '0;
+      last_thread <= '0;
+    end else if (invalidate) begin
+      busy       <= 1'b0;
+      building   <= 1'b0;
+      installing <= 1'b0;
+      dropped    <= 1'b0;
+    end else begin
+      if (step) begin
+        current <= chosen;
+        if (!busy) begin
+          last_thread <= chosen;
+        end
+        if (in_block) begin
+          dropped <= (dropped && !fresh) || violation;
+        end
+        busy       <= !entry_end;
+        building   <= in_block && !entry_end;
+        installing <= finish;
+      end else if (installing && fill_if.ready) begin
+        installing <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Install
+  // ===========================================================================
+
+  logic [TraceExits-1:0] exit_keep;
+  pc_t                   next_pc;
+
+  // Exits beyond the trace's branches hold no last writers
+  always_comb begin
+    for (int k = 0; k < TraceExits; k++) begin
+      exit_keep[k] = (k == TraceExits - 1) || (k < int'(branches));
+    end
+  end
+
+  always_comb begin
+    if (((last_fu == FuBr) && last_taken) || (last_fu == FuJal)) begin
+      next_pc = branch_target(last_pc, last_imm);
+    end else begin
+      next_pc = last_pc + (last_rvc ? pc_t'(2) : pc_t'(4));
+    end
+  end
+
+  always_comb begin
+    fill_if.line                    = line;
+    fill_if.line.head.count         = slots;
+    fill_if.line.head.branches      = branches;
+    fill_if.line.head.ends_indirect = (last_fu == FuJalr);
+    fill_if.line.head.next_pc       = next_pc;
+    for (int s = 0; s < TraceSlots; s++) begin
+      fill_if.line.slot[s].last_writer = line.slot[s].last_writer & exit_keep;
+    end
+  end
+
+  assign active               = busy || installing;
+  assign fill_if.valid        = installing;
+  assign fill_if.set          = line.head.seg_base[0][TcSetWidth:1];
+  assign fill_if.tag.valid    = 1'b1;
+  assign fill_if.tag.thread   = block_thread;
+  assign fill_if.tag.pc_tag   = line.head.seg_base[0][PcWidth-1:TcSetWidth+1];
+  assign fill_if.tag.ctx      = block_ctx;
+  assign fill_if.tag.branches = branches;
+  assign fill_if.tag.dirs     = line.head.dirs;
+  assign fill_if.tag.count    = slots;
+
+  // Notice one cycle after the write, never for a write lost to an invalidate
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_valid <= 1'b0;
+    end else begin
+      fill_valid <= installing && fill_if.ready && !invalidate;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (installing && fill_if.ready) begin
+      fill_thread   <= block_thread;
+      fill_pc       <= line.head.seg_base[0];
+      fill_ctx      <= block_ctx;
+      fill_branches <= branches;
+      fill_dirs     <= line.head.dirs;
+      fill_count    <= slots;
+      fill_next_pc  <= next_pc;
+    end
+  end
+
+endmodule

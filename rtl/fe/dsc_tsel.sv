@@ -1,0 +1,224 @@
+// =============================================================================
+// dsc_tsel.sv : uop queues, thread select and bundle formation
+// =============================================================================
+
+module dsc_tsel
+  import dsc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Decode group
+    input  logic      [DecodeWidth-1:0] dec_valid,
+    input  thread_t                     dec_thread,
+    input  ctx_t                        dec_ctx,
+    input  uop_t      [DecodeWidth-1:0] dec_uop,
+    input  fetch_id_t [DecodeWidth-1:0] dec_fetch_id,
+    input  logic      [DecodeWidth-1:0] dec_block_start,
+    input  logic      [DecodeWidth-1:0] dec_block_end,
+    output logic      [ NumThreads-1:0] dec_ready,
+
+    // Rename of the thread waits for repair or walk
+    input logic [NumThreads-1:0] rename_hold,
+
+    dsc_line_if.tsel      line_if,
+    dsc_bundle_if.tsel    bundle_if,
+    dsc_flush_if.unit     flush_if,
+    dsc_resolve_if.listen resolve_if,
+    dsc_avail_if.tsel     avail_if,
+    dsc_ctrl_if.unit      ctrl_if,
+    dsc_event_if.tsel     event_if
+);
+
+  // ===========================================================================
+  // Flush, redirect and decode port
+  // ===========================================================================
+
+  logic [NumThreads-1:0]      redirect;
+  logic [NumThreads-1:0]      clear;
+  logic [NumThreads-1:0]      line_for;
+  logic [NumThreads-1:0][1:0] lines_free;
+  logic                       dec_take;
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_port
+    assign redirect[t] = resolve_if.valid[t] && resolve_if.res[t].mispredict;
+    assign clear[t] = flush_if.valid[t] || redirect[t];
+    assign line_for[t] = line_if.valid && (line_if.thread == thread_t'(t));
+
+    // Room for a whole group beyond a line arriving from F2
+    assign dec_ready[t] = rst_n && !clear[t] && (lines_free[t] > {1'b0, line_for[t]});
+
+    assign line_if.lines_free[t] = lines_free[t];
+    assign line_if.block_done[t] = dec_take && (dec_thread == thread_t'(t))
+        && ((dec_valid & dec_block_end) != '0);
+  end
+
+  assign dec_take   = (dec_valid != '0) && dec_ready[dec_thread];
+
+  // ===========================================================================
+  // Queues
+  // ===========================================================================
+
+  logic         [NumThreads-1:0]                  cand_valid;
+  logic         [NumThreads-1:0]                  cand_trace;
+  ctx_t         [NumThreads-1:0]                  cand_ctx;
+  logic         [NumThreads-1:0][            2:0] cand_count;
+  bundle_lane_t [NumThreads-1:0][BundleWidth-1:0] cand_lane;
+  bundle_need_t [NumThreads-1:0]                  cand_need;
+  bundle_need_t [NumThreads-1:0][BundleWidth-1:0] cand_prefix;
+  logic         [NumThreads-1:0]                  take;
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_queue
+    dsc_tsel_queue u_queue (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .clear            (clear[t]),
+        .line_valid       (line_for[t]),
+        .line             (line_if.line),
+        .line_fetch_id    (line_if.fetch_id),
+        .line_ctx         (line_if.ctx),
+        .group_valid      (dec_take && (dec_thread == thread_t'(t))),
+        .group_lanes      (dec_valid),
+        .group_ctx        (dec_ctx),
+        .group_uop        (dec_uop),
+        .group_fetch_id   (dec_fetch_id),
+        .group_block_start(dec_block_start),
+        .group_block_end  (dec_block_end),
+        .take             (take[t]),
+        .cand_valid       (cand_valid[t]),
+        .cand_trace       (cand_trace[t]),
+        .cand_ctx         (cand_ctx[t]),
+        .cand_count       (cand_count[t]),
+        .cand_lane        (cand_lane[t]),
+        .cand_need        (cand_need[t]),
+        .cand_prefix      (cand_prefix[t]),
+        .lines_free       (lines_free[t])
+    );
+  end
+
+  // ===========================================================================
+  // Resources
+  // ===========================================================================
+
+  logic                          select_valid;
+  thread_t                       pick;
+  logic    [NumThreads-1:0]      fits;
+  logic    [NumThreads-1:0][7:0] occupancy;
+
+  dsc_tsel_reserve u_reserve (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cand_need    (cand_need),
+      .cand_prefix  (cand_prefix),
+      .cand_count   (cand_count),
+      .select_valid (select_valid),
+      .select_thread(pick),
+      .avail_if     (avail_if),
+      .ctrl_if      (ctrl_if),
+      .fits         (fits),
+      .occupancy    (occupancy)
+  );
+
+  // ===========================================================================
+  // Thread choice
+  // ===========================================================================
+
+  logic    [NumThreads-1:0]      eligible;
+  logic    [NumThreads-1:0]      favored;
+  logic    [NumThreads-1:0][1:0] priority_window;
+  thread_t                       last_pick;
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_eligible
+    assign eligible[t] = rst_n && ctrl_if.thread_en[t] && cand_valid[t] && fits[t]
+        && !rename_hold[t] && !clear[t];
+    assign favored[t] = eligible[t] && (priority_window[t] != '0);
+    assign take[t] = select_valid && (pick == thread_t'(t));
+  end
+
+  // A repairing thread wins in the two cycles after its resolution, then the
+  // policy decides; ties alternate
+  always_comb begin
+    select_valid = eligible != '0;
+    pick         = !last_pick;
+    if (favored != '0) begin
+      if (favored != '1) begin
+        pick = favored[1];
+      end
+    end else if (eligible != '1) begin
+      pick = eligible[1];
+    end else if (!ctrl_if.policy_rr && (occupancy[0] != occupancy[1])) begin
+      pick = occupancy[1] < occupancy[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_pick       <= 1'b1;
+      priority_window <= '0;
+    end else begin
+      if (select_valid) begin
+        last_pick <= pick;
+      end
+      for (int t = 0; t < NumThreads; t++) begin
+        if (flush_if.valid[t] || take[t]) begin
+          priority_window[t] <= '0;
+        end else begin
+          priority_window[t] <= {priority_window[t][0], redirect[t]};
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Bundle register (R1)
+  // ===========================================================================
+
+  logic                           bundle_valid;
+  thread_t                        bundle_thread;
+  logic                           bundle_trace;
+  ctx_t                           bundle_ctx;
+  bundle_lane_t [BundleWidth-1:0] bundle_lane;
+  logic         [            2:0] bundle_count;
+  logic         [            2:0] bundle_int_dsts;
+  logic         [            2:0] bundle_fp_dsts;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bundle_valid <= 1'b0;
+    end else begin
+      bundle_valid <= select_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select_valid) begin
+      bundle_thread   <= pick;
+      bundle_trace    <= cand_trace[pick];
+      bundle_ctx      <= cand_ctx[pick];
+      bundle_lane     <= cand_lane[pick];
+      bundle_count    <= cand_count[pick];
+      bundle_int_dsts <= cand_need[pick].int_dsts;
+      bundle_fp_dsts  <= cand_need[pick].fp_dsts;
+    end
+  end
+
+  assign bundle_if.valid    = bundle_valid;
+  assign bundle_if.thread   = bundle_thread;
+  assign bundle_if.trace    = bundle_trace;
+  assign bundle_if.ctx      = bundle_ctx;
+  assign bundle_if.lane     = bundle_lane;
+  assign bundle_if.int_dsts = bundle_int_dsts;
+  assign bundle_if.fp_dsts  = bundle_fp_dsts;
+
+  // ===========================================================================
+  // Events
+  // ===========================================================================
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_event
+    logic mine;
+    assign mine                      = bundle_valid && (bundle_thread == thread_t'(t));
+    assign event_if.renamed[t]       = mine ? bundle_count : 3'd0;
+    assign event_if.trace_renamed[t] = (mine && bundle_trace) ? bundle_count : 3'd0;
+  end
+
+endmodule
