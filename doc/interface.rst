@@ -84,12 +84,12 @@ tresp_fetch_id  8      out  F2           Fetch id of the request
 ========
 
 The install notice ports (smt2 only) are given in the following table. All are
-valid in the cycle of the install write.
+valid in the cycle after the line is written.
 
 ==============  =====  ===  =============================================================
 Port            Width  Dir  Meaning
 ==============  =====  ===  =============================================================
-fill_valid      1      out  A trace is installed this cycle
+fill_valid      1      out  A trace was installed last cycle
 fill_thread     1      out  Thread of the trace
 fill_pc         39     out  Start PC
 fill_ctx        17     out  Address-space context
@@ -207,7 +207,8 @@ The LSQ ports are given in the following table.
 =========================  =====  ===  ========  =================================
 Port                       Width  Dir  Timing    Meaning
 =========================  =====  ===  ========  =================================
-lsq_alloc_valid            6      out  D         Lane announces a memory uop
+lsq_alloc_valid            6      out  D         Lane i announces bundle lane
+                                                 i's memory uop
 lsq_alloc                  114    out  D         Thread, ROB id, age and store
                                                  flag per lane (``lsq_alloc_t``)
 lsq_load_credit_return     4      in   any       Per thread, load credits
@@ -324,9 +325,10 @@ The checkpoint reference (``ckpt_ref_t``, 7 bits) has the following fields.
 =======  =====  ==================================================================
 Field    Bits   Meaning
 =======  =====  ==================================================================
-valid    6      A checkpoint covers the uop
+valid    6      A checkpoint covers the uop, only on ``FuBr`` and ``FuJalr``
 id       5:2    Checkpoint id
-exit     1:0    Exit index within the trace (0 to 2 branch, 3 trace end)
+exit     1:0    Trace exit (0 to 2 branch, 3 ending indirect jump), 0 on the
+                decode path
 =======  =====  ==================================================================
 
 2.2 Uop
@@ -372,9 +374,11 @@ load_bit_valid   4        The uop is a load and holds a poison bit
 load_bit         3:0      The load's own poison bit
 ===============  =======  =======================================================
 
-A source resolved from a trace-local producer (``SrcLocal``) carries valid and
-the producer's class in ``uop.src``, and its register number is not defined.
-Only its tag in ``src_tag`` is meaningful.
+On the trace path, ``uop.src`` of a source resolved from a trace-local producer
+(``SrcLocal``) holds the producer's destination register, and a source x0
+arrives as not valid. On the decode path a source x0 can arrive valid with
+register 0, and its tag is then not valid. The cluster reads as zero every
+source that is not valid.
 
 2.4 Completion
 ==============
@@ -478,12 +482,20 @@ transfer while rst_n is low, and every input other than APB is then ignored.
 ==============================
 
 A request is taken in a cycle in which rst_n, ``treq_valid`` and
-``treq_ready[treq_thread]`` are high. ``treq_ready[k]`` is high only while
-thread k's queue can take a full line beyond the lines in F1 and F2, and no
-decode block of thread k is outstanding, with two exceptions. It is high in a
-cycle in which a mispredict resolution of thread k is presented on its lane,
-and it is low in a cycle in which thread k's flush output shows a full flush.
-The full flush wins when both apply.
+``treq_ready[treq_thread]`` are high. ``treq_ready[k]`` is high when thread k's
+queue has room for more lines than thread k has hits in F2, no decode block of
+thread k is outstanding and no miss of thread k is in F2. In a cycle in which a
+mispredict resolution of thread k is presented on its lane, ``treq_ready[k]``
+is high whatever the queue room and the outstanding block, and the other
+thread's ready is low. ``treq_ready[k]`` is low, whatever else holds, in the
+following cycles:
+
+* a cycle in which thread k's flush output shows a flush, full or partial,
+* an invalidate cycle,
+* a fill bubble, the one cycle in which a waiting fill closes the request port
+  (Dschubba-SMT Engine Specification, section 4.3),
+* every cycle in which the trace path is disabled.
+
 A request that is not taken has no effect, and the front end holds it until it
 is taken unless a flush or a resolution of its thread redirects the front end.
 
@@ -497,9 +509,9 @@ rise in the next cycle.
 3.2 Fill
 ========
 
-``fill_valid`` is high for one cycle per installed trace, in the cycle of its
-write. A lookup taken from the next cycle can hit the trace. An install dropped
-by an invalidate in the same cycle gives no notice. The front end needs no
+``fill_valid`` is high for one cycle per installed trace, in the cycle after
+its line is written, and a lookup taken in that cycle can hit the trace. A
+fill dropped by an invalidate gives no notice. The front end needs no
 response.
 
 3.3 Decode
@@ -519,6 +531,10 @@ following:
 
 With the trace path disabled, or in a front end that makes no trace request,
 groups can be sent at any time.
+
+``dec_ready[k]`` is high when thread k's uop queue has a free entry beyond the
+line that arrives from F2 in that cycle. It is low in a cycle in which thread k
+shows a flush or a mispredict resolution of thread k is presented.
 
 ``dec_enable[k]`` is a power hint. It rises in the cycle after a miss response
 of thread k and falls after ``RegDecodeHyst`` consecutive hits of that thread.
@@ -543,7 +559,7 @@ I3     ALU, branches, jumps, CSR and system uops (latency 1)
 LD0    Loads
 LD1    Loads
 ST     Stores, AMO, LR, SC
-FP0    FP arithmetic, conversion, moves, FP divide and square root
+FP0    FP arithmetic, conversion, moves
 FP1    FP arithmetic, conversion, moves, FP divide and square root
 =====  ==========================================================================
 
@@ -617,8 +633,9 @@ one cycle.
 3.8 LSQ Allocation and Credits
 ==============================
 
-Each dispatched load, store, AMO, LR or SC is announced on one
-``lsq_alloc`` lane in its dispatch cycle, in program order from lane 0, and
+Each dispatched load, store, AMO, LR or SC is announced in its dispatch cycle on
+the ``lsq_alloc`` lane of the same number as its bundle lane, so the lanes in
+use need not be contiguous. Lanes of other uops are idle. Each announced uop
 takes one credit of its thread (store credit when ``store`` is set, else load
 credit). Each thread starts with 24 load and 16 store credits. The LSQ returns a
 credit for every entry it frees, whether its uop committed or was squashed, with
@@ -654,10 +671,11 @@ rst_n low                     every      1      zero         zero
 ============================  =========  =====  ===========  ==================
 
 The "ROB head" row applies until one-cycle repair and the walk are built, and
-its refetch PC is the target of the thread's oldest mispredicting resolution. In
-every full flush of cycle f the thread's request and decode readies are low in
-cycle f, and requests and groups of the thread taken in cycle f or earlier are
-discarded.
+its refetch PC is the target of the thread's oldest mispredicting resolution.
+In every flush of cycle f the thread's request and decode readies are low in
+cycle f. A full flush discards the requests and groups of the thread taken
+before cycle f, and a repair or walk those taken before its resolution
+cycle.
 
 3.10 APB
 ========
@@ -722,8 +740,9 @@ RegCtrl         4      POLICY_RR     RW      0      Round robin, else occupancy 
 RegCountCtrl    0      CLEAR         W1      0      Writing 1 clears every counter,
                                                     reads 0
 RegCountCtrl    1      FREEZE        RW      0      Counting stopped
-RegRobCap0/1    5:0    CAP           RW      28     Rows a thread may hold
-RegSchedCap0/1  6:0    CAP           RW      48     Scheduler entries a thread may hold
+RegRobCap0/1    5:0    CAP           RW      28     Rows a thread may hold, at least 2
+RegSchedCap0/1  6:0    CAP           RW      48     Scheduler entries a thread may hold,
+                                                    at least 6
 RegReplayThr    15:0   THRESHOLD     RW      16     Cancelling outcomes per window
                                                     above which the thread is demoted
 RegReplayWin    15:0   WINDOW        RW      1024   Window length, 0 disables demotion
@@ -733,7 +752,9 @@ RegDecodeHyst   7:0    HITS          RW      4      Consecutive hits before the 
 
 A disabled thread is not selected for rename. Its uops already past thread
 select complete and commit. A cap takes effect from the cycle after its write,
-and a cap below the thread's occupancy flushes nothing. A thread cannot hold
+and a cap below the thread's occupancy flushes nothing. Thread select takes
+only whole bundles, so a thread whose ROB cap is below 2 rows or whose
+scheduler cap is below 6 entries is never selected. A thread cannot hold
 more than 18 entries of a bank, so a scheduler cap above 72 has the effect of 72.
 
 4.3 Event Counters
@@ -748,9 +769,10 @@ the same counter. The latch resets to zero on presetn.
 
 Counters count while rst_n is high and ``FREEZE`` is low, and hold while rst_n
 is low. An event is counted one cycle after it is presented, so a read returns
-it from the second cycle after the event. ``CLEAR`` sets every counter of both
-threads to zero and wins over a count in the same cycle. The counters are given
-in the following table.
+it from the second cycle after the event. ``CntComparators`` lags one cycle
+more, because the scheduler reports its count one cycle late. ``CLEAR`` sets
+every counter of both threads to zero and wins over a count in the same cycle.
+The counters are given in the following table.
 
 ==  ====================  =======  =======  ============================================
 k   Name                  Thr. 0   Thr. 1   Counts, per cycle for its thread
@@ -760,8 +782,8 @@ k   Name                  Thr. 0   Thr. 1   Counts, per cycle for its thread
 2   CntTraceRenamed       0x110    0x210    Trace-path uops entering R1
 3   CntLookups            0x118    0x218    Trace requests taken
 4   CntHits               0x120    0x220    Trace hits
-5   CntMapReads           0x128    0x228    Enabled map read ports for trace-path
-                                            bundles
+5   CntMapReads           0x128    0x228    Enabled map read ports of trace-path
+                                            bundles accepted in R1
 6   CntComparators        0x130    0x230    Enabled wakeup operand comparators of the
                                             thread's entries, of 288 in all
 7   CntReplays            0x138    0x238    Load outcomes that cancel (miss, conflict)
@@ -793,25 +815,30 @@ the neighborhood, and a checker at the port asserts it.
 =============================================  ========================================================
 Meeting                                        Outcome
 =============================================  ========================================================
-Lookup and fill write on one way               The lookup proceeds, the fill waits for a later cycle.
-Invalidate and fill write                      The line stays invalid, pending fills are dropped and no
+Lookup and fill write                          The lookup proceeds and the write waits. After 4 waiting
+                                               cycles the request port closes for one cycle and the
+                                               line is written.
+Invalidate and claimed fill                    The fill and every pending trace are dropped, and no
                                                install notice is given.
 Invalidate and lookup in F2                    The lookup completes and delivers its line.
-Invalidate and lookup in F1                    The order is free. Either answer is correct, because the
-                                               invalidating thread is flushed and the other thread has
-                                               not executed the fence.
-Install of a start PC already resident         Both ways hold the trace. A lookup takes the longest hit
-                                               and, among equal counts, the lowest way.
-Trace request and full flush of its thread     Not taken, because the request ready of that thread is
+Invalidate and trace request                   Not taken, because every request ready is low.
+Install of a trace already resident            The install replaces the way that holds the trace.
+Trace request and flush of its thread          Not taken, because the request ready of that thread is
                                                low.
 Trace request and mispredict of its thread     Taken as the first correct-path fetch, whatever the
-                                               queue holds.
-Decode group and full flush of its thread      Not taken, because the decode ready of that thread is
+                                               queue holds. The other thread's request is not taken.
+Decode group and flush of its thread           Not taken, because the decode ready of that thread is
                                                low. The front end drops the group.
-Decode group and mispredict of its thread      Taken and discarded as wrong-path.
+Decode group and mispredict of its thread      Not taken, because the decode ready of that thread is
+                                               low.
+Capture and flush or mispredict of its thread  The capture group is dropped whole.
+Retirement and flush of a captured uop         The flush wins.
 Resolutions of both threads                    Both are repaired in cycle 1, independently. One
                                                thread's bundle enters R1 in cycle 2 and the other's in
                                                cycle 3, and which thread goes first is free.
+Resolution in cycle 1 of a repair              An older checkpoint's mispredict restarts the repair. A
+                                               resolution of a younger checkpoint or a later exit is
+                                               dropped.
 Resolution during a walk of the same thread    An older branch restarts repair from that branch, and a
                                                squashed uop is ignored.
 Resolution of one thread, walk of the other    Repaired as usual, and the walk goes on.
@@ -839,6 +866,9 @@ Report for a squashed uop                      An outcome, completion, resolutio
                                                in the flush cycle. None may come from the next cycle.
 Two completion lanes for one ROB id            Illegal.
 Two late lanes for one tag                     Illegal.
+Broadcast and cancel of its poison             The bus is not driven.
+Broadcast and cancel of a tag's ready poison   The tag is ready with the broadcast's poison.
+Busy marking and broadcast of one tag          The tag is marked busy.
 Dispatch write and broadcast of a source       The entry is written ready with the broadcast's poison.
 Dispatch and cancel of a source's poison       The entry is written not ready.
 Dispatch and clear of a source's poison        The entry is written with the bit removed.

@@ -44,7 +44,7 @@ Physical register share                    128 integer and 96 FP per thread
 Physical tag                               class bit plus 8-bit index
 PC width                                   39 bits (Sv39 virtual address)
 Trace cache                                256 lines of 16 uops, 64 sets of 4 ways
-Uop queue                                  2 lines (32 uops) per thread
+Uop queue                                  2 entries per thread
 Rename width                               6 uops of one thread a cycle
 Decode path width                          4 uops of one thread a cycle
 Checkpoints                                16 per thread
@@ -94,8 +94,9 @@ Q      dsc_tsel               Uop queues, thread select, bundle formation
 R1     dsc_rat, dsc_free,     Map reads and writes, tag allocation, checkpoint
        dsc_ckpt               capture
 R2     dsc_rat                Intra-bundle and trace-local source resolution
-R3     dsc_rat                Busy marking of new tags, bundle to dispatch
-D      dsc_disp               ROB, scheduler and LSQ-credit allocation
+R3     dsc_rat                Renamed bundle to dispatch
+D      dsc_disp               ROB, scheduler and LSQ-credit allocation, busy
+                              marking of new tags
 S      dsc_sched, dsc_replay  Wakeup and select, issue, load shadow and cancel
 C      dsc_rob                Completion, in-order commit, release of old tags
 =====  =====================  =====================================================
@@ -103,6 +104,11 @@ C      dsc_rob                Completion, in-order commit, release of old tags
 dsc_tfill works from the dispatch and commit streams. dsc_ckpt also performs
 repair and the walk. dsc_pm holds the registers, the counters and the power
 enables.
+
+A few outputs are formed combinationally in the cycle they belong to, with no
+register in between. They are the issue ports, which show a uop in the cycle in
+which it is selected, the LSQ allocation in D, the capture of dispatched uops
+for trace build, and the accepted resolutions passed to dsc_ckpt.
 
 =================
 3 Uops and Traces
@@ -129,14 +135,15 @@ imm           21     Immediate (upper flag, 20-bit value)
 pred_taken    1      Predicted direction of a conditional branch
 ============  =====  ============================================================
 
-A register reference (``areg_ref_t``, 7 bits) holds a valid bit, an FP flag
-and a 5-bit register number. x0 is never renamed. A source x0 reads as zero and
-a destination x0 allocates nothing. The immediate value is sign-extended from
-20 bits and shifted left by 12 when the upper flag is set. The engine
-interprets ``op`` only for ``FuSys``, whose operations are fence (0), fence.i
-(1), sfence.vma (2), ecall (3), ebreak (4), mret (5), wfi (6) and sret (7).
-Other operation codes are agreed between the decoder and the execution cluster
-and pass through the engine unchanged.
+A register reference (``areg_ref_t``, 7 bits) holds a valid bit, an FP flag and
+a 5-bit register number. x0 is never renamed, and a destination x0 allocates
+nothing. How a source x0 reaches the issue ports is given in the Dschubba-SMT
+Interface Specification, section 2.3. The immediate value is sign-extended from
+20 bits and shifted left by 12 when the upper flag is set. The engine interprets
+``op`` only for ``FuSys``, whose operations are fence (0), fence.i (1),
+sfence.vma (2), ecall (3), ebreak (4), mret (5), wfi (6) and sret (7). Other
+operation codes are agreed between the decoder and the execution cluster and
+pass through the engine unchanged.
 
 The function classes are given in the following table.
 
@@ -194,7 +201,7 @@ fields (``tslot_t``) are given in the following table.
 Field          Bits     Meaning
 =============  =======  =========================================================
 segment        79:78    Sequential segment of the uop (0 to 3)
-offset         77:72    Offset from the segment base in halfwords
+offset         77:72    Offset from the segment base in bytes
 rvc            71       Compressed instruction
 fu             70:67    Function class
 op             66:59    Operation
@@ -208,9 +215,10 @@ imm            21:1     Immediate
 pred_taken     0        Stored direction of a conditional branch
 =============  =======  =========================================================
 
-The PC of a slot is ``seg_base[segment] + 2 * offset``. Each source (``tsrc_t``,
-8 bits) is a 2-bit kind above a 6-bit value, coded as the following table
-shows.
+The PC of a slot is ``seg_base[segment] + offset``. A segment that spans more
+than 63 bytes therefore ends the trace, and the fill unit drops its block.
+Slots beyond the trace's count are zero. Each source (``tsrc_t``, 8 bits) is a
+2-bit kind above a 6-bit value, coded as the following table shows.
 
 ============  ====  =============================================================
 Kind          Code  Value
@@ -222,16 +230,16 @@ SrcLocal      3     Trace-local producer, value[3:0] is its slot index
 ============  ====  =============================================================
 
 A source is a live-in when no earlier slot of the trace writes its register.
-The first slot that reads a given live-in flags it ``SrcLiveFirst``, and later
-slots reading it use ``SrcLiveIn``. A source x0 is stored as ``SrcLiveIn`` of
-x0, is never flagged first use and reads as zero. A source written by an earlier
-slot is ``SrcLocal`` and names the newest such slot.
+The first use of a live-in, in slot order and within a slot in source order, is
+flagged ``SrcLiveFirst``, and later uses are ``SrcLiveIn``. A source x0 is
+stored as ``SrcNone``. A source written by an earlier slot is ``SrcLocal`` and
+names the newest such slot.
 
 Exits 0 to 2 are the trace's conditional branches in order and exit 3 is the
-trace's end. Bit k of ``last_writer`` is set when the slot's destination is the
-last write of its architectural register at or before exit k. Bits of exits
-beyond the trace's branch count are zero. The slots whose bit 3 is set are the
-trace's live-outs.
+trace's end, so an indirect jump that ends a trace is exit 3. Bit k of
+``last_writer`` is set when the slot's destination is the last write of its
+architectural register at or before exit k. Bits of exits beyond the trace's
+branch count are zero. The slots whose bit 3 is set are the trace's live-outs.
 
 3.4 Trace Header and Tag
 ========================
@@ -258,6 +266,13 @@ seg_base[0]     115:77    Base PC of segment 0 (the start PC)
 next_pc         76:38     PC after the trace's last uop along its path
 spare           37:0      Written as zero
 ==============  ========  =======================================================
+
+Header fields that the trace does not use, such as the exit slots beyond its
+branch count and the bases of absent segments, are zero. When the trace ends in
+a taken conditional branch or a direct jump, ``next_pc`` is that uop's PC plus
+its sign-extended immediate, shifted left by 12 when ``upper`` is set.
+Otherwise it is the last uop's PC plus 2 for a compressed instruction or 4,
+also when the trace ends in an indirect jump.
 
 The tag of each way (``ttag_t``, 61 bits) is held in flops, so that the hit way
 is known before any macro is enabled. Its fields are given in the following
@@ -303,26 +318,22 @@ macros are enabled for F2, and none on a miss.
 In F2 the line is written into the thread's uop queue and the front end receives
 the response: hit or miss and, for a hit, the number of uops, the branches
 consumed, whether the trace ends in an indirect jump, and the next PC. For a
-trace that ends in an indirect jump, the next PC is the target the jump took
-when the trace was built, and the front end uses its own prediction for the
-jump.
+trace that ends in an indirect jump the next PC is sequential (section 3.4),
+and the front end uses its own prediction for the jump's target.
 
-The request port has a ready per thread. It is high only while the thread's
-queue can take a full line beyond the lines already in F1 and F2, and only while
-none of the thread's decode blocks is outstanding. A block is outstanding from
-the cycle of its miss response up to the cycle in which the decode lane that
-carries its block end is taken.
-This keeps a hit from overtaking a decode block of the same thread. The lookup
-port takes one request a cycle.
+The request port has a ready per thread, whose conditions are given in the
+Dschubba-SMT Interface Specification, section 3.1. It holds back a thread's
+request while the thread's queue lacks room or one of its decode blocks is
+outstanding, so that a hit never overtakes a decode block of the same thread.
+The lookup port takes one request a cycle.
 
 On a miss the thread's decode enable is raised from the next cycle, and the
 front end delivers the block through the decode port. The enable falls after
 ``RegDecodeHyst`` consecutive hits of that thread. A value of zero keeps the
 enable high.
 
-While the trace-path enable (``RegCtrl`` bit 0) is low, every request taken is
-answered as a miss, no tag or macro is enabled, capture stops and both decode
-enables stay high.
+While the trace-path enable (``RegCtrl`` bit 0) is low, no request is taken,
+no tag or macro is enabled, capture stops and both decode enables stay high.
 
 4.2 Decode Path
 ===============
@@ -340,32 +351,40 @@ decode groups can be sent at any time.
 ===============
 
 dsc_tfill captures each decode-path uop as its bundle is dispatched, with its
-context, in a capture buffer of 48 uops per thread. Retirement confirms captured
-uops in order, and a flush discards the squashed ones. When the buffer is full,
-capture pauses until the next block start and the block being built is dropped.
+context, in a capture buffer of 48 uops per thread. A capture group is taken
+only when the buffer has room for six entries. A group that arrives in a cycle
+with a flush or a mispredict resolution of its thread is dropped whole.
+Retirement confirms captured uops in order, and a flush discards the squashed
+ones. A flush wins over a retirement in the same cycle. When a group finds no
+room, capture pauses until the next block start and the block being built is
+dropped. This is a capacity limit, not a fault.
 
-Only a block whose uops have all retired is installed. A block cut by a
-mispredicted branch, a trap or a serializing flush is dropped. Encoding takes
-several cycles (source encoding, first-use flags, last-writer masks, header).
-The trace is written into an invalid way of its set, or else the set's
-pseudo-LRU way. A fill write uses the way's macros for one cycle and waits while
-a lookup uses that way. Trace-path uops are not captured, so a resident trace is
-not rebuilt. A block captured twice before its first install can be installed
-twice, in two ways of the set. Both copies hold the same uops, so the lookup
-rule of section 4.1 makes the duplicate harmless.
+Only a block whose uops have all retired is installed. A block that holds a
+mispredicted branch is dropped, even when the branch is its last uop, and so is
+a block cut by a trap or a serializing flush. One encoder, shared by both
+threads, encodes one uop a cycle. Trace-path uops are not captured, so a
+resident trace is not rebuilt.
 
-Each install is announced on the fill port in the cycle of its write (thread,
-start PC, context, branch count, directions, uop count, next PC), so that the
-front end's trace predictor learns which traces exist. A lookup taken from the
-next cycle on can hit the new trace.
+The victim way is a valid way that holds the same trace, else the lowest
+invalid way of the set, else the set's tree pseudo-LRU way. A hit updates the
+pseudo-LRU state from F2. A fill first claims its way, which writes the tag and
+hides the way from lookups. The line is written in the next cycle with no
+accepted lookup. After 4 cycles of waiting the request port closes for one
+cycle and the line is written in that cycle, so every install takes 2 to 6
+cycles.
+
+Each install is announced on the fill port in the cycle after its line is
+written (thread, start PC, context, branch count, directions, uop count, next
+PC), so that the front end's trace predictor learns which traces exist. A
+lookup taken from the cycle after the write can hit the new trace.
 
 4.4 Invalidation
 ================
 
 When a fence.i or an sfence.vma commits, dsc_tc clears every valid bit in one
-cycle, and dsc_tfill drops every captured and pending trace of both threads. An
-invalidate and a fill write in the same cycle leave the line invalid, and no
-install notice is given for that write. A lookup already in F2 completes,
+cycle and drops a claimed fill, which then gives no install notice. No request
+is taken in that cycle. dsc_tfill drops every captured and pending trace of
+both threads. A lookup already in F2 completes,
 because its line was valid when it was selected. The thread that executed the
 fence.i or sfence.vma is flushed by serialization (section 8.4).
 
@@ -376,40 +395,50 @@ fence.i or sfence.vma is flushed by serialization (section 8.4).
 5.1 Bundle Formation
 ====================
 
-A rename bundle holds at most six uops of one thread, taken in program order
-either from the thread's queued trace lines or from one decode group, never
-both. dsc_tsel takes trace uops across at
-most one line boundary, so that a short line does not waste rename lanes. A
-bundle therefore holds at most two trace starts. The bundle ends early rather
-than hold more than 12 first-use live-ins, counted as the sum of the slots'
-``first_uses``.
+Each entry of a thread's uop queue (``QueueLines`` entries) holds one trace
+line or one decode group. A rename bundle holds at most six uops of
+one thread, taken in program order either from the thread's queued trace lines
+or from one decode group, never both. dsc_tsel takes trace uops across at most
+one line boundary, so that a short line does not waste rename lanes. A bundle
+therefore holds at most two trace starts. The bundle ends early rather than
+hold more than 12 first-use live-ins, counted as the sum of the slots'
+``first_uses``. On a lane from a trace line the block start and end marks equal
+the trace start and end marks.
 
 5.2 Thread Select
 =================
 
 Each cycle dsc_tsel selects at most one thread whose queue holds a bundle and
 whose thread enable is set. Under the default occupancy-count policy the
-thread with fewer uops in the scheduler wins, and ties alternate. ``RegCtrl``
-bit 4 selects plain round robin instead. The repairing thread has priority in
-the cycle its correct-path bundle can enter R1 (section 6.4).
+thread with fewer uops in the scheduler wins. ``RegCtrl`` bit 4 selects plain
+round robin instead. Under either policy ties alternate. A repairing thread is
+never selected in its resolution cycle and has priority in the two cycles that
+follow (section 6.4).
 
 A thread's bundle is selected only when the whole bundle is covered by each of
-the following resources, counted after the needs of that thread's bundles
-already selected and not yet through D:
+the following resources. The thread's bundle in R1 is counted against its free
+tags, and its bundles in R1 to D against the other resources.
 
 * free tags of each class in the thread's own free lists,
 * ROB rows within the thread's ROB cap and free in the shared pool, after the
   free slots of the thread's tail row,
-* scheduler entries within the thread's scheduler cap and free in the bank that
-  each uop is steered to,
-* load and store credits of the thread.
+* scheduler entries within the thread's scheduler cap and within the room of
+  the bank that each uop is steered to, with every ALU uop counted against both
+  bank 0 and bank 1,
+* load and store credits of the thread, with an AMO counted as a load, a store
+  and a bank-2 entry.
 
 Each bank keeps ``BankShare`` = 6 entries per thread that the other thread
-cannot take, so a thread holds at most 18 entries of a bank. Dispatch therefore
+cannot take, so a thread holds at most 18 entries of a bank. The room of bank b
+for thread t is ``bank_free[b][t] = BankEntries - own - max(other, BankShare)``,
+where own counts the entries that thread t holds in the bank and other those of
+the other thread, its in-flight uops in R1 to D included. Dispatch therefore
 never stalls on a resource, and one thread without resources never blocks the
 other. A cap counts the thread's own held rows or entries, and a bundle is
 selected only when that count plus the bundle stays at or below the cap. A cap
-write takes effect from the next cycle.
+write takes effect from the next cycle. Because only whole bundles are selected,
+a cap too small for a full bundle stops the thread from being selected
+(Dschubba-SMT Interface Specification, section 4.2).
 
 ========
 6 Rename
@@ -423,20 +452,29 @@ dsc_rob, each of 63 entries of 9-bit tags (x1 to x31 at indices 0 to 30, f0 to
 f31 at 31 to 62). R1 reads the speculative map and writes the bundle's new
 mappings at the end of R1, so the same thread's next bundle, one cycle behind,
 reads the updated map without a bypass. The map has 12 read ports and 6 write
-ports. Only enabled read ports count as map reads.
+ports. The read ports are given to the enabled reads in lane order and, within
+a lane, in source order. The map-read count (``CntMapReads``) counts the
+enabled ports of trace-path bundles accepted in R1.
 
 On the trace path R1 reads only sources flagged ``SrcLiveFirst`` and writes only
 live-out slots. Other sources are resolved in R2 from a trace record holding
 the trace's live-in tags and each slot's new tag. The record persists across the
 trace's bundles. Each thread keeps two trace records, chosen by line parity,
-because a bundle can hold the end of one line and the start of the next. In such
-a bundle the second line's first-use live-ins are also compared with the first
-line's live-outs in the same bundle, and the newest of those wins over the map.
+because a bundle can hold the end of one line and the start of the next. In
+such a bundle the second line's first-use live-ins are also compared with the
+first line's live-outs in the same bundle, and the newest of those wins over
+the map. The line parity of a thread toggles with each of its trace lines and
+is reset only by rst_n.
 
 On the decode path R1 reads every source and compares it with the older
 destinations of its group, and R2 selects the newest producer's tag. The same
-compare and select logic serves both paths. R3 marks each new tag busy in the
-ready table.
+compare and select logic serves both paths. R3 presents the renamed bundle to
+dispatch in its R3 cycle.
+
+Each renamed uop also carries a previous tag. On the decode path it is the
+speculative mapping that the destination replaces. On the trace path it is
+zero, because reading it for every trace destination would cost one map read
+per first write. Commit does not use it (section 8.2).
 
 6.2 Free Lists
 ==============
@@ -444,16 +482,17 @@ ready table.
 dsc_free keeps a circular list of free tags per thread and class. Each thread
 owns half of each class. Thread 0 owns integer tags 0 to 127 and FP tags 0 to
 95. Thread 1 owns integer tags 128 to 255 and FP tags 96 to 191. R1 pops up to
-six tags of each class. Commit pushes released tags at the tail, up to six of
+six tags of each class, and never more than the list holds, because thread
+select reserves them. Commit pushes released tags at the tail, up to six of
 each class a cycle, and a tag released in cycle c can be allocated from cycle
-c+1. Beside the allocation head each list keeps a commit head, which advances
-as destination-writing uops commit.
+c+1. Every release lane matches one committed allocation of its class, and the
+lanes in use need not be contiguous. Beside the allocation head each list keeps
+a commit head, which advances as destination-writing uops commit.
 
 Moving the allocation head back frees every tag allocated after that point in
 one cycle. This is safe because those tags sit just behind the head, and a push
 cannot reach them before every older free slot is refilled, which cannot happen
-while they are allocated. A full flush sets the allocation head to the commit
-head.
+while they are allocated.
 
 The reset state of each thread is given in the following table (base 0 for
 thread 0, base 128 integer and 96 FP for thread 1). The ready table resets with
@@ -472,13 +511,13 @@ FP free list              64 tags, base+32 to base+95 in ascending order
 ===============
 
 dsc_ckpt holds 16 checkpoints per thread. In R1 a checkpoint is taken at every
-trace start whose trace holds a conditional branch or ends in an indirect jump,
-and at every decode-group conditional branch or indirect jump, while one is
-free. A trace with no conditional branch and no ending indirect jump takes no
-checkpoint. A bundle that holds two trace starts that need one takes two. When
-none is free, rename goes on without one. The checkpoint reference (id and exit
-index) travels with the control-transfer uop to its issue port and comes back on
-the resolution lane.
+trace start and at every decode-group conditional branch or indirect jump,
+while one is free. A bundle that holds two trace starts takes two. When none is
+free, rename goes on without one. The checkpoint reference (id and exit index)
+travels with the control-transfer uop to its issue port and comes back on the
+resolution lane. It is valid only on ``FuBr`` and ``FuJalr`` uops, and on the
+trace path only on the trace's exits. Its exit index is the exit on the trace
+path and 0 on the decode path.
 
 A trace checkpoint holds the following:
 
@@ -495,11 +534,13 @@ A trace checkpoint covers the trace's conditional branches and a trace-ending
 indirect jump. A decode-group checkpoint covers the group's control transfer.
 Each keeps a bit per covered branch that has not resolved. A correct resolution
 clears that branch's bit. A repair at exit k clears the bits of the exits after
-k and marks exit k resolved. The checkpoint is freed exactly once, in the cycle
-in which no covered branch is left unresolved or in which a flush squashes its
-first uop, whichever comes first. Commit never frees a checkpoint. A full flush
-frees every checkpoint of its thread. A freed checkpoint can be taken again
-from the next cycle.
+k and marks exit k resolved. A checkpoint is freed one cycle after its line or
+decode group has passed R1 with no covered exit left unresolved, so the
+checkpoint of a line that holds no covered branch is freed as soon as the line
+has passed R1. A freed checkpoint can be taken again in the cycle after it is
+freed. A repair frees the younger checkpoints of its thread and a full flush
+frees every one, while commit never frees a checkpoint. A resolution acts only
+on a checkpoint held at the start of its cycle.
 
 6.4 One-Cycle Repair
 ====================
@@ -512,13 +553,18 @@ resolution.
 =====  =========================================================================
 Cycle  Action
 =====  =========================================================================
-0      Resolution presented and accepted. A trace request of the same thread
-       in this cycle is taken as the first correct-path fetch.
+0      Resolution presented and accepted. The thread's rename hold rises
+       (section 6.6). A trace request of the same thread in this cycle is taken
+       as the first correct-path fetch.
 1      dsc_ckpt writes the merged map and the allocation heads and frees the
        younger checkpoints. The thread's uops younger than the branch are
-       flushed in every unit and on the flush port.
-2      R1 accepts the thread's next bundle, with priority over the other thread.
+       flushed in every unit and on the flush port. Resolutions of younger
+       checkpoints and of later exits are dropped.
+2      R1 accepts the thread's next bundle.
 =====  =========================================================================
+
+A mispredict resolution of an older checkpoint in cycle 1 restarts the repair,
+with that cycle as its cycle 0.
 
 The merged map gives each architectural register the tag of the slot at or
 before exit k whose ``last_writer`` bit k is set, or else the checkpoint's tag.
@@ -528,10 +574,10 @@ allocated up to the exit. The other thread's maps, free-list share, checkpoints
 and bundles in R1 to D are not touched.
 
 In cycle 0 the thread's request ready is high, whatever its queue and its
-outstanding decode block hold, and the front end gives the repairing thread's
-request priority over the other thread's. When it hits, the first
-correct-path bundle enters R1 in cycle 2. Trace lines requested before cycle 0
-and decode groups taken in cycle 0 or earlier are discarded.
+outstanding decode block hold, and the other thread's request ready is low.
+When the request hits, the first correct-path bundle enters R1 in cycle 2.
+Trace lines requested before cycle 0 and decode groups taken before cycle 0 are
+discarded.
 
 When both threads resolve mispredicts in the same cycle, both are repaired in
 cycle 1 independently. The lookup port and R1 take one thread a cycle, so one
@@ -558,6 +604,19 @@ thread restarts repair from that branch, from its checkpoint when it holds one
 and by a new walk otherwise. A resolution of a uop that the walk's flush
 squashed is ignored.
 
+6.6 Flushes
+===========
+
+A flush of a thread, full or partial, and the thread's rename hold both squash
+the thread's bundles in R1 to R3. A squashed bundle in R1 pops no tag, takes no
+checkpoint and writes no map entry.
+
+A full flush loads the speculative map from the architectural map as presented
+in the flush cycle, which includes that cycle's commits, and sets the
+allocation heads to the commit heads after that cycle's commits. A partial
+flush leaves the maps, the heads and the checkpoints unchanged, because the
+repair or the walk restores them.
+
 =========================
 7 Dispatch and Scheduling
 =========================
@@ -565,73 +624,96 @@ squashed is ignored.
 7.1 Dispatch
 ============
 
-dsc_disp takes one bundle a cycle from R3 and dispatches all of it. It allocates
-ROB entries, scheduler entries and LSQ credits, assigns each uop its age, reads
-the ready bit and the ready poison of every source, and announces each memory
-uop on the LSQ allocation port. A load takes a load credit. A store and an AMO,
-LR or SC take a store credit and are announced as stores. A source whose
-producer broadcasts in the dispatch cycle is written ready with the broadcast's
-poison. Every uop carries a 9-bit age that orders it against other uops of its
-thread, so that each unit can squash the younger uops of one thread. Each
-dispatched uop takes the next age of its thread, so ages are consecutive in
-program order. The age counter of a thread is set to 0 by rst_n and is not reset
-by a flush, so the first uop after a flush continues from the last age given. At
-most 224 uops of a thread are in flight, so the wrapping age compares without
-ambiguity.
+dsc_disp takes the bundle on the R3 output and dispatches all of it in the
+following cycle (D). It allocates ROB entries, scheduler entries and LSQ
+credits, assigns each uop its age, reads the ready bit and the ready poison of
+every source, and announces each memory uop on the LSQ allocation port. A load
+takes a load credit. A store takes a store credit, and so does an AMO, LR or
+SC, which is announced as a store.
+
+A source whose tag is on a wake bus in the dispatch cycle is written ready with
+the bus poison. Any other source reads the ready table, with the cycle's clear
+removed from its poison, and a source whose ready poison holds a bit of the
+cycle's cancel is written not ready. Within a bundle a younger lane reads an
+older lane's destination as not ready. At the clock edge that ends the D cycle,
+dispatch marks the destination tag of every valid lane busy, which clears its
+ready bit and its ready poison, so every later bundle reads those tags busy.
+
+Every uop carries a 9-bit age that orders it against other uops of its thread,
+so that each unit can squash the younger uops of one thread. Each dispatched
+uop takes the next age of its thread, so ages are consecutive in program order.
+A partial flush reloads the thread's age counter with the flush age, a full
+flush leaves the counter as it is, and rst_n sets it to 0. The ages of a
+thread's uops in flight therefore lie within 224 of each other, and the
+wrapping age compares without ambiguity. A bundle in D whose thread is flushed
+in the same cycle is dropped entirely.
 
 7.2 Banks and Ports
 ===================
 
-The four banks serve fixed ports, as the following table shows. Each bank takes
-up to six writes a cycle.
+Each function class is steered to a fixed bank, and each bank serves fixed
+ports, as the following table shows. Each bank takes up to six writes a cycle.
 
-====  ========================================  ====================================
-Bank  Ports                                     Uops
-====  ========================================  ====================================
-0     I0 (ALU, multiply), I1 (ALU, divide)      Integer
-1     I2 (ALU), I3 (ALU, branch, jump, system)  Integer, control transfers, CSR,
-                                                system
-2     LD0, LD1, ST                              Loads, stores, AMO, LR, SC
-3     FP0, FP1                                  FP arithmetic, conversion, moves,
-                                                divide and square root
-====  ========================================  ====================================
+====  =============================  =============================================
+Bank  Classes                        Ports
+====  =============================  =============================================
+0     FuAlu, FuMul, FuDiv            I0 (ALU, multiply), I1 (ALU, divide)
+1     FuAlu, FuBr, FuJal, FuJalr,    I2 (ALU), I3 (ALU, control transfers, CSR,
+      FuCsr, FuSys                   FuSys)
+2     FuLoad, FuStore, FuAmo         LD0 (loads), LD1 (loads), ST (stores, AMO)
+3     FuFpu, FuFdiv                  FP0 (FPU), FP1 (FPU, FP divide and square
+                                     root)
+====  =============================  =============================================
 
-Integer ALU uops are spread between banks 0 and 1 by occupancy. CSR and system
-uops issue on I3 with the ALU latency. AMO, LR and SC issue on ST, wake their
-destination through the late-wakeup port and complete on an LSQ lane. The issue
-ports are numbered from I0 = 0 to FP1 = 8 in the order I0, I1, I2, I3, LD0,
-LD1, ST, FP0, FP1.
+An ALU uop goes to bank 0 or bank 1. Bank 0 takes the fewest of the bundle's
+ALU uops that leave bank 1 at most one entry ahead of bank 0, within each
+bank's room for the thread (section 5.2). One integer divide is selected a
+cycle, on I1 only, and one FP divide or square root, on FP1 only, because the
+execution cluster has one divider of each kind. CSR and ``FuSys`` uops issue on
+I3 with the ALU timing. An AMO, LR or SC issues on ST as a serializing uop. The
+issue ports are numbered from I0 = 0 to FP1 = 8 in the order I0, I1, I2, I3,
+LD0, LD1, ST, FP0, FP1.
 
 7.3 Wakeup, Select and Result Reservation
 =========================================
 
-A uop appears on its issue port in the cycle in which it is selected. A uop
-selected in cycle t with fixed latency L broadcasts its destination tag in
-cycle t+L-1, so that a dependent can be selected from cycle t+L. The fixed
-latencies are given in the following table.
+A uop selected in cycle t with fixed latency L broadcasts its destination tag
+on its port's bus in cycle t+L-1, so that a dependent can be selected from
+cycle t+L. The latencies and broadcast cycles are given in the following
+table. The completion cycles on the port's own lane are given in the
+Dschubba-SMT Interface Specification, section 3.5.
 
-==========================  =====  ==============================================
-Uops                        L      Result
-==========================  =====  ==============================================
-ALU, branch, jump, CSR      1      Broadcast in t
-Multiply                    3      Broadcast in t+2
-Load (speculative)          3      Broadcast in t+2, outcome in t+5
-FP arithmetic               4      Broadcast in t+3
-Divide, FP divide and sqrt  late   Late-wakeup port, late completion lane
-==========================  =====  ==============================================
+=================================  =====  =========================================
+Uops                               L      Broadcast
+=================================  =====  =========================================
+ALU, control transfer, CSR,        1      t
+``FuSys``, store
+Multiply                           3      t+2
+Load (speculative)                 3      t+2, outcome in t+5
+FPU                                4      t+3
+``FuDiv``, ``FuFdiv``, ``FuAmo``   late   Late-wakeup lane
+=================================  =====  =========================================
 
-Single-cycle uops therefore issue back to back. Because one port issues uops of
-different latencies, each port keeps a reservation of its broadcast cycles
-eight cycles ahead, and select masks a candidate whose result cycle is already
-taken. The reservation also holds the cycle in which the uop completes on the
-port's own completion lane (Dschubba-SMT Interface Specification, section 3.5).
+Single-cycle uops therefore issue back to back. ``FuDiv``, ``FuFdiv`` and
+``FuAmo`` use neither the bus nor the lane of their port. They complete on a
+late or an LSQ lane. Because one port issues uops of different latencies, each
+port keeps a reservation of its broadcast cycles eight cycles ahead, and select
+masks a candidate whose result cycle is already taken. The reservation also
+holds the cycle in which the uop completes on the port's own completion lane.
 At most one broadcast is made per bus and one completion per lane in a cycle.
 
-Each bank selects, per port, the oldest ready entry over both threads, except
-that a thread demoted by dsc_replay loses to the other. An operand
-comparator is enabled only while its entry is valid, its operand is not ready,
-and the broadcast's class matches the operand's. A bank with no valid entry and
-no write holds its flops behind a clock gate.
+Each bank orders its entries with an age matrix written at dispatch, in which a
+lower lane of a bundle is older than a higher one. Each port selects the oldest
+ready entry it can take, over both threads, with the entries of a thread
+demoted by dsc_replay placed after all others. The second port of a bank takes
+the oldest request left after the first port.
+
+An operand comparator is enabled in a cycle in which its entry is valid, its
+operand waits, and a bus of the operand's register class is driven. The
+comparator count of a thread is the number of its waiting operands of each
+class, summed over the banks, in every cycle in which a bus of that class is
+driven. A bank with no valid entry and no write holds its flops behind a clock
+gate.
 
 7.4 Load Shadow and Poison
 ==========================
@@ -643,20 +725,21 @@ resulting clear or cancel in t+6, which acts in t+6. Dependents selected in t+3
 to t+5, and their own dependents in that window, form the load's shadow.
 
 dsc_replay gives each load one bit of the 16-bit poison vector at select (cycle
-t). The bit is freed when the load's outcome acts (t+6), or in the cycle in
-which the load itself is cancelled or squashed, and can be given to another load
-from the next cycle. A conflicted load returns to waiting in t+6 and can be
-selected again in that cycle with a new bit, while its old bit is reusable from
-t+7. Each load port therefore holds at most ``LoadOutcomeLat`` + 2 = 7 bits, so
-the two ports use at most 14 bits and a load never waits for a bit.
+t). LD0 draws from bits 0 to 7 and LD1 from bits 8 to 15, lowest free bit first.
+The bit is freed at the end of t+6, once the load's outcome has acted, or in
+the cycle in which the load itself is cancelled or squashed, and can be given
+to another load from the next cycle. A conflicted load returns to waiting in
+t+6 and can be selected again in that cycle with a new bit, while its old bit
+is reusable from t+7. Each load port therefore holds at most
+``LoadOutcomeLat`` + 2 = 7 of its 8 bits, so a load never waits for a bit.
 
 A broadcast carries the union of its uop's source poisons, plus its own bit for
 a load. Each scheduler operand keeps the poison of its producer. The ready table
 keeps, beside each tag's ready bit, the poison of the broadcast that set it, so
 that a uop dispatched during a load's shadow inherits the load's poison. An
-entry selected with nonzero poison stays allocated until its poison clears. A
-load's entry also stays allocated until its outcome acts, and a missed load
-keeps its entry until its fill.
+entry selected with nonzero source poison stays allocated until that poison
+clears. A load's entry also stays allocated until its own bit clears, or after
+a miss until its fill.
 
 7.5 Clear and Cancel
 ====================
@@ -669,8 +752,8 @@ act in the cycle in which they are presented.
 On a clear the bit is removed from every scheduler entry, every ready-table
 poison and every in-flight uop. The execution cluster removes it from its own
 in-flight uops in the same cycle. The issue poison of a uop selected in that
-cycle excludes the cleared bits, so that no uop carries a bit after the bit is
-freed.
+cycle and the poison of a bus driven in that cycle exclude the cleared bits, so
+that no uop carries a bit after the bit is freed.
 
 On a cancel the following happens in the same cycle:
 
@@ -681,13 +764,16 @@ On a cancel the following happens in the same cycle:
   poisoned operands become not ready,
 * every tag whose ready poison holds the bit, the load's own destination
   included, is marked busy,
-* every broadcast reserved by a cancelled uop is killed, including a broadcast
-  due in the cancel cycle itself (a multiply selected in t+4 broadcasts in t+6),
+* a bus whose poison meets the cancel is not driven, which kills every
+  broadcast of a cancelled uop, including one due in the cancel cycle itself (a
+  multiply selected in t+4 broadcasts in t+6),
 * the bit of every load cancelled by it is freed.
 
 Within one cycle the ready table applies the cancel first, then the clear, then
-the cycle's broadcasts with their poison, and last the late wakeups with zero
-poison. Dispatch reads the result of all four.
+the cycle's broadcasts with their poison, then the late wakeups with zero
+poison, and last the busy marking of the dispatched destinations. A broadcast
+therefore wins over a cancel of the same tag, and busy marking wins over a
+broadcast.
 
 A missed load completes later from the LSQ, which wakes its destination through
 the late-wakeup port. A conflicted load stays in its entry and reissues. The LSQ
@@ -752,9 +838,9 @@ miss after a bounded number of conflicts.
 
 dsc_replay counts, per thread, the load outcomes that cancel (miss or conflict)
 over consecutive windows of ``RegReplayWin`` cycles starting after reset. A
-thread whose count in a window exceeds ``RegReplayThr`` is demoted for the whole
-next window. A window length of zero disables demotion. A register write takes
-effect at the start of the next window.
+thread whose count in a window is strictly greater than ``RegReplayThr`` is
+demoted for the whole next window. A window length of zero disables demotion. A
+register write takes effect at the start of the next window.
 
 ===========================
 8 Reorder Buffer and Commit
@@ -764,14 +850,15 @@ effect at the start of the next window.
 =================
 
 The ROB holds 224 entries as 56 rows of 4. A ROB id is {row, column}, 6 bits
-above 2. A thread fills its tail row before it takes a free row. A row returns
-to the shared pool in the cycle in which the commit of its column 3 appears on
-the commit port, or when its uops are squashed. After a full flush the thread
-starts a new row at column 0. A partly committed head row and a partly filled
-tail row per thread strand at most 12 entries, and the caps count whole rows.
-Each entry holds completion and exception state, PC, destination class,
-architectural register and tag, previous tag, checkpoint reference, and the
-flags for control, load, store and serializing uops.
+above 2. A thread fills its tail row first and then takes the lowest-numbered
+free rows. A row returns to the shared pool in the cycle in which the commit of
+its column 3 appears on the commit port, or when its uops are squashed. A flush,
+full or partial, closes the thread's tail row, so its next uop starts a new row
+at column 0. A partly committed head row and a partly filled tail row per thread
+strand at most 12 entries, and the caps count whole rows. Each entry holds
+completion and exception state, PC, destination class, architectural register
+and tag, previous tag, checkpoint reference, and the flags for control, load,
+store and serializing uops.
 
 8.2 Commit and Release
 ======================
@@ -784,43 +871,46 @@ complete or holds an exception, and after a serializing uop. A conditional
 branch or an indirect jump is complete only when both its completion and its
 resolution have arrived.
 
-A completion is visible to commit two cycles after it is presented, and a
-resolution one cycle after. A commit group chosen in cycle c appears on the
-commit and trap ports, on the release to the free lists and on the event
-counters in cycle c+1, so a uop completed in cycle p appears on the commit port
-in p+3 at the earliest. A trap, a serializing commit or a mispredict at the ROB
-head flushes its thread in that same cycle c+1.
+A completion is visible to commit three cycles after it is presented, and a
+resolution one cycle after. A dispatched uop reaches the head of its thread two
+cycles after its D cycle at the earliest. A commit group chosen in cycle c
+appears on the commit and trap ports, on the release to the free lists and on
+the event counters in cycle c+1, so a uop completed in cycle p appears on the
+commit port in p+4 at the earliest. A trap, a serializing commit or a mispredict
+at the ROB head flushes its thread in that same cycle c+1.
 
 For each committed destination the architectural map's previous tag is released
-to the thread's free list and the architectural map takes the new tag. When two
-uops of one commit group write the same register, the second releases the tag
-that the first installed. The release has one slot per commit lane (lane i in
-slot i), and the counts of the group's allocations per class advance the commit
-heads. The commit port reports each committed uop to the execution cluster and
-the LSQ in program order.
+to the thread's free list and the architectural map takes the new tag, on both
+paths and whatever previous tag the uop carries. When two uops of one commit
+group write the same register, the second releases the tag that the first
+installed. The release has one slot per commit lane (lane i in slot i), and the
+counts of the group's allocations per class advance the commit heads. The commit
+port reports each committed uop to the execution cluster and the LSQ in program
+order.
 
 8.3 Traps
 =========
 
 An exception is recorded at completion and taken when its uop is the oldest of
 its thread. This holds at any uop of a trace, because every trace uop has its
-own ROB entry. The older uops commit, in earlier cycles or in the trap cycle,
-and the trapping uop does not commit. In the trap cycle the trap port reports
-thread, PC, cause and value, and the thread is flushed from the trapping uop on
-in every unit. Its speculative map is loaded from the architectural map, its
-allocation heads from the commit heads, and its checkpoints are freed. The
-neighborhood vectors to its handler from the trap report.
+own ROB entry. The older uops commit in earlier cycles or in the trap cycle,
+and the trapping uop does not commit. When older uops of the trapping uop's
+commit group commit, the trap is taken in the same cycle or in the cycle after.
+In the trap cycle the trap port reports thread, PC, cause and value, and the
+thread is flushed from the trapping uop on in every unit, as a full flush
+(section 6.6). The neighborhood vectors to its handler from the trap report.
 
 8.4 Serializing Uops
 ====================
 
-A serializing uop (``FuCsr``, ``FuSys``, ``FuAmo``) issues only as the oldest
-uncommitted uop of its thread. In the cycle it commits, the thread's younger
-uops are flushed as for a trap, and the flush port gives the next sequential PC
-as the refetch PC. For mret and sret the neighborhood redirects to its own
-return address. A serializing uop that completes with an exception traps
-instead. fence.i and sfence.vma also invalidate the trace cache and drop every
-captured and pending trace (section 4.4) in the cycle they commit.
+A serializing uop (``FuCsr``, ``FuSys``, ``FuAmo``) issues only when its age
+equals the age of the oldest uncommitted uop of its thread. In the cycle it
+commits, the thread's younger uops are flushed as for a trap, and the flush port
+gives the next sequential PC as the refetch PC. For mret and sret the
+neighborhood redirects to its own return address. A serializing uop that
+completes with an exception traps instead. fence.i and sfence.vma also
+invalidate the trace cache and drop every captured and pending trace (section
+4.4) in the cycle they commit.
 
 8.5 Flushes
 ===========
@@ -829,9 +919,8 @@ A flush squashes uops of one thread in every unit. A mispredict flushes the uops
 younger than the branch in cycle 1 of its repair or walk. A trap flushes every
 uop of the thread in the trap cycle, and a serializing uop flushes every younger
 uop in the cycle it commits, with the next sequential PC as refetch PC. While
-rst_n is low both threads are flushed in every cycle. A bundle dispatched in its
-thread's flush cycle is discarded. The architectural map that a full flush loads
-includes the writes of the commit group shown in the same cycle.
+rst_n is low both threads are flushed in every cycle. The effects of a flush on
+rename and on the bundle in D are given in sections 6.6 and 7.1.
 
 The encoding of each cause on the flush port is given in the Dschubba-SMT
 Interface Specification, section 3.9, with the rules for requests and reports
@@ -857,7 +946,8 @@ rst_n low                   Every ready is low, every valid output is low and
 First cycle after rst_n     Engine state is at reset, with an empty trace cache,
                             empty queues and ROB, reset maps and free lists, full
                             credits and no poison bit in use. Request and decode
-                            readies are high and a transfer presented in this
+                            readies are high (request readies only with the
+                            trace path enabled) and a transfer presented in this
                             cycle is taken. The neighborhood sends nothing for
                             work from before the reset and restarts its own
                             credits.
@@ -889,7 +979,7 @@ the following table. Both are low in the lite build.
 Enable         High
 =============  ==================================================================
 tc_clock_en    While rst_n is low, when ``treq_valid`` is high in this or the
-               last cycle, on a fill write and on an invalidate
+               last cycle, on a fill claim or write and on an invalidate
 fill_clock_en  While rst_n is low, on a capture, a commit, a flush, an invalidate
                or a fill write, and while the fill unit holds captured uops
 =============  ==================================================================
