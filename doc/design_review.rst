@@ -40,11 +40,13 @@ No.   Failing case                                  Severity  Fix or reason for 
       outcome, so its poison bit is never freed.              gives such a load no outcome and no           with misses over many thousands of cycles,
       Pointer chasing leaks bits until no load can            completion.                                   and assertion that every bit returns within
       issue.                                                                                                seven cycles.
-5     A checkpoint is freed twice, by a correct     High      A checkpoint covers its conditional branches  Not yet covered. Planned: checkpoint unit
-      resolution of the trace's indirect jump and             and a trace-ending indirect jump, a repair    test of out-of-order exit resolution,
-      again when its last uop commits. After a                at exit k drops the later exits, and the      assertion that all 16 checkpoints are free
-      repair at an interior exit another                      checkpoint is freed exactly once. Commit      when a thread drains, and a formal proof of
-      checkpoint is never freed.                              never frees one.                              no double free.
+5     A checkpoint is freed twice, by a correct     High      A checkpoint covers its conditional branches  Checkpoint unit test (dv/unit/dsc_ckpt):
+      resolution of the trace's indirect jump and             and a trace-ending indirect jump, a repair    exits resolving out of order, repairs, walks
+      again when its last uop commits. After a                at exit k drops the later exits, and the      and restarted recoveries of both threads
+      repair at an interior exit another                      checkpoint is freed exactly once. A walk      against a reference model, with an assertion
+      checkpoint is never freed.                              frees at its end the checkpoints that no      that all 16 checkpoints of a thread are free
+                                                              older unresolved branch names. Commit never   when it drains. Planned: formal proof of no
+                                                              frees one.                                    double free.
 6     rst_n alone in mid-traffic resets the         High      While rst_n is low the flush outputs end all  Not yet covered. Planned: rst_n alone in
       engine's credits to full while the LSQ still            work of both threads. The neighborhood sends  mid-traffic with misses and credits
       returns old credits, and outstanding misses             nothing for earlier work and restarts its     outstanding and an access in the first cycle
@@ -67,17 +69,22 @@ No.   Failing case                                  Severity  Fix or reason for 
       result in cycle 12 on one bus and one lane.             collide. Divides and FP divides use the       assertion of at most one broadcast per bus
       The lost tag leaves a dependent waiting                 late-wakeup port and the late lanes.          per cycle.
       forever.
-11    The repairing thread's correct-path request   High      The repairing thread has priority on the      Not yet covered. Planned: repair latency per
-      loses the lookup port to the other thread,              lookup port in cycle 0 and in R1 in cycle 2.  event with the other thread running, and a
-      so its bundle reaches R1 in cycle 3. When               No fix for two simultaneous repairs, because  directed test of simultaneous resolutions
-      both threads resolve in one cycle, one of               R1 takes one thread a cycle. The second       with one thread mid-walk.
-      them is always served in cycle 3.                       thread's bundle enters R1 in cycle 3, a
-                                                              limit of the specification, and the harness
-                                                              reports these events apart.
-12    With ROB rows of 8 freed only at their last   Medium    56 rows of 4, so at most 12 entries are       Not yet covered. Planned: ROB unit test
-      commit, two threads with head rows of 7                 stranded. The caps count whole rows.          reaching full occupancy with partial rows.
-      committed uops behind a miss and tail rows
-      of 1 strand 28 of 224 entries.
+11    The repairing thread's correct-path request   High      The repairing thread has priority on the      Checkpoint unit test (dv/unit/dsc_ckpt):
+      loses the lookup port to the other thread,              lookup port in cycle 0 and in R1 in cycle 2.  repairs and walks of both threads, including
+      so its bundle reaches R1 in cycle 3. When               When both threads resolve in one cycle, both  walks that wait for the walk port. ROB unit
+      both threads resolve in one cycle, one of               are repaired in cycle 1 and thread 0 goes     test (dv/unit/dsc_rob): partial flush at
+      them is always served in cycle 3.                       first, because R1 takes one thread a cycle.   resolution, an older resolution in the flush
+                                                              Thread 1's bundle enters R1 in cycle 3, a     cycle, and walks with the other thread
+                                                              limit of the specification, and the harness   running. The lookup and R1 priority is not
+                                                              reports these events apart.                   yet covered. Planned: top-level
+                                                                                                            repair-latency measurement per event with
+                                                                                                            the other thread running, and a top-level
+                                                                                                            directed test of simultaneous resolutions
+                                                                                                            with one thread mid-walk.
+12    With ROB rows of 8 freed only at their last   Medium    56 rows of 4, so head and tail rows strand    ROB unit test (dv/unit/dsc_rob): full ROB
+      commit, two threads with head rows of 7                 at most 12 entries, plus up to 3 in the cut   with partial rows, and random traffic with
+      committed uops behind a miss and tail rows              row of each partial flush until the head      walks, caps and cut rows.
+      of 1 strand 28 of 224 entries.                          passes them. The caps count whole rows.
 13    A trace built in one address space hits a     High      Requests, decode groups, captured uops and    Not yet covered. Planned: top-level test
       lookup from another address space at the                trace tags carry the address-space context,   with the two threads in different address
       same virtual PC, and the engine renames the             and a hit needs the whole context to match.   spaces at the same PCs, and an sfence.vma

@@ -486,9 +486,11 @@ A request is taken in a cycle in which rst_n, ``treq_valid`` and
 queue has room for more lines than thread k has hits in F2, no decode block of
 thread k is outstanding and no miss of thread k is in F2. In a cycle in which a
 mispredict resolution of thread k is presented on its lane, ``treq_ready[k]``
-is high whatever the queue room and the outstanding block, and the other
-thread's ready is low. ``treq_ready[k]`` is low, whatever else holds, in the
-following cycles:
+is high whatever the queue room, the outstanding block and a miss of thread k
+in F2 show, because that miss belongs to the squashed path. The other thread's
+ready is then low. When mispredict resolutions of both threads are presented in
+one cycle, ``treq_ready[0]`` is high and ``treq_ready[1]`` is low.
+``treq_ready[k]`` is low, whatever else holds, in the following cycles:
 
 * a cycle in which thread k's flush output shows a flush, full or partial,
 * an invalidate cycle,
@@ -511,8 +513,9 @@ rise in the next cycle.
 
 ``fill_valid`` is high for one cycle per installed trace, in the cycle after
 its line is written, and a lookup taken in that cycle can hit the trace. A
-fill dropped by an invalidate gives no notice. The front end needs no
-response.
+fill dropped by an invalidate gives no notice. A notice that falls in an
+invalidate cycle is still shown, because its line was written, and the trace is
+invalid from the next cycle. The front end needs no response.
 
 3.3 Decode
 ==========
@@ -524,7 +527,8 @@ following:
 * valid lanes contiguous from lane 0, all of one thread and one context,
 * at most one control transfer, and only in the last valid lane,
 * ``dec_block_start`` on the first uop of each block and ``dec_block_end`` on
-  its last, with blocks formed by the trace boundary rule,
+  its last, with blocks formed by the trace boundary rule (Dschubba-SMT Engine
+  Specification, section 3.2), which leaves out the fill unit's segment limit,
 * while the trace path is enabled (``RegCtrl`` bit 0 high), a block of a thread
   only after that thread's miss response for it,
 * each serializing uop as a block of its own.
@@ -609,9 +613,10 @@ earlier than t+4. A direct jump has no resolution. ``ckpt`` must echo the issue
 payload. ``target`` is the PC at which the thread continues after the transfer,
 whichever the direction. A resolution is accepted when its poison does not meet
 ``poison_cancel`` and its uop is not squashed. An accepted mispredict starts a
-repair (``ckpt.valid`` high) or a walk (``ckpt.valid`` low). The front end
-redirects the thread in the resolution's own cycle and may present the
-correct-path trace request in that cycle.
+repair, or a walk when ``ckpt.valid`` is low or names a checkpoint that is no
+longer held (Dschubba-SMT Engine Specification, sections 6.4 and 6.5). The
+front end redirects the thread in the resolution's own cycle and may present
+the correct-path trace request in that cycle.
 
 3.7 Load Response and Late Wakeup
 =================================
@@ -649,9 +654,9 @@ the LSQ returns none for entries allocated before the reset.
 
 A commit group holds one to six uops of ``commit_thread`` in program order from
 lane 0. The LSQ releases committed stores on it. A commit group ends before an
-uncompleted or excepting uop and after a serializing uop. A conditional branch
-or an indirect jump counts as completed only when its resolution has also
-arrived. At most one trap is reported per cycle, in the cycle in which the
+uncompleted or excepting uop, after a serializing uop and after a mispredicted
+branch, which commits without a flush. A conditional branch or an indirect jump
+counts as completed only when its resolution has also arrived. At most one trap is reported per cycle, in the cycle in which the
 thread is flushed (``flush_all`` high). Older uops of that thread commit in
 earlier cycles or in the trap cycle.
 
@@ -664,18 +669,17 @@ uop from cycle f+1, and a report for one in cycle f is ignored.
 Cause                         Cycle      All    Age          Refetch PC
 ============================  =========  =====  ===========  ==================
 Mispredict, repair or walk    res. + 1   0      b+1 mod 512  Resolution target
-Mispredict at the ROB head    commit     1      zero         Resolution target
 Trap                          trap       1      zero         zero
 Serializing commit            commit     1      zero         Next sequential PC
 rst_n low                     every      1      zero         zero
 ============================  =========  =====  ===========  ==================
 
-The "ROB head" row applies until one-cycle repair and the walk are built, and
-its refetch PC is the target of the thread's oldest mispredicting resolution.
-In every flush of cycle f the thread's request and decode readies are low in
-cycle f. A full flush discards the requests and groups of the thread taken
-before cycle f, and a repair or walk those taken before its resolution
-cycle.
+A full flush and a partial flush of one thread never show together. When a
+trap or a serializing commit falls in cycle 1 of a repair or walk, the full
+flush is shown. In every flush of cycle f the thread's request and decode
+readies are low in cycle f. A full flush discards the requests and groups of
+the thread taken before cycle f, and a repair or walk those taken before its
+resolution cycle.
 
 3.10 APB
 ========
@@ -791,8 +795,10 @@ k   Name                  Thr. 0   Thr. 1   Counts, per cycle for its thread
 9   CntRepairCycles       0x148    0x248    1 per cycle from a repair's resolution up
                                             to the cycle before its first bundle enters
                                             R1, or until a newer repair of the thread
-10  CntWalks              0x150    0x250    Walks started
-11  CntWalkCycles         0x158    0x258    1 while a walk of the thread runs
+10  CntWalks              0x150    0x250    Walks, each counted in its cycle 1
+11  CntWalkCycles         0x158    0x258    1 per cycle from a walk's cycle 1 to its
+                                            last walk cycle, waiting for the walk
+                                            port included
 12  CntDecodeActive       0x160    0x260    1 while the thread's decode enable is high
 13  CntCommits            0x168    0x268    Uops committed
 ==  ====================  =======  =======  ============================================
@@ -822,28 +828,44 @@ Invalidate and claimed fill                    The fill and every pending trace 
                                                install notice is given.
 Invalidate and lookup in F2                    The lookup completes and delivers its line.
 Invalidate and trace request                   Not taken, because every request ready is low.
+Invalidate and install notice                  The notice is shown, and the trace is invalid from the
+                                               next cycle.
 Install of a trace already resident            The install replaces the way that holds the trace.
 Trace request and flush of its thread          Not taken, because the request ready of that thread is
                                                low.
 Trace request and mispredict of its thread     Taken as the first correct-path fetch, whatever the
-                                               queue holds. The other thread's request is not taken.
+                                               queue, an outstanding block or a miss of the thread in
+                                               F2 shows. The other thread's request is not taken.
 Decode group and flush of its thread           Not taken, because the decode ready of that thread is
                                                low. The front end drops the group.
 Decode group and mispredict of its thread      Not taken, because the decode ready of that thread is
                                                low.
 Capture and flush or mispredict of its thread  The capture group is dropped whole.
 Retirement and flush of a captured uop         The flush wins.
-Resolutions of both threads                    Both are repaired in cycle 1, independently. One
-                                               thread's bundle enters R1 in cycle 2 and the other's in
-                                               cycle 3, and which thread goes first is free.
-Resolution in cycle 1 of a repair              An older checkpoint's mispredict restarts the repair. A
-                                               resolution of a younger checkpoint or a later exit is
-                                               dropped.
-Resolution during a walk of the same thread    An older branch restarts repair from that branch, and a
-                                               squashed uop is ignored.
-Resolution of one thread, walk of the other    Repaired as usual, and the walk goes on.
-Resolution and flush of the same thread        Ignored when the flush squashes the branch. Otherwise
-                                               handled, and its repair supersedes the flush.
+Resolutions of both threads                    Both are repaired in cycle 1, independently. Thread 0's
+                                               request is taken in cycle 0 and its bundle enters R1 in
+                                               cycle 2. Thread 1's bundle enters R1 in cycle 3.
+Resolution in cycle 1 of a repair or walk      A mispredict of an older branch, an earlier exit of the
+                                               same checkpoint included, starts a new recovery whose
+                                               cycle 1 is cycle 2. A resolution of a later exit or a
+                                               younger checkpoint is ignored.
+Resolution during a walk of the same thread    An older branch cancels the waiting or running walk, and
+                                               recovery restarts from that branch by a repair or a new
+                                               walk. A squashed uop is ignored.
+Full flush during a walk                       The waiting or running walk is cancelled.
+Walks of both threads                          One walk runs at a time. The waiting walk starts in the
+                                               cycle after the running walk's last cycle, and the
+                                               threads take turns when both wait.
+Resolution of one thread, walk of the other    Repaired as usual, and the walk goes on. A walk of the
+                                               resolving thread waits for the walk port.
+Resolution and flush of the same thread        Ignored when the flush has ``flush_all`` set or an age
+                                               at or older than the branch's. Otherwise accepted, and
+                                               its recovery follows from the next cycle.
+Partial flush and full flush of one thread     The full flush is shown and wins over the partial flush.
+Commit and repair of one thread                Commit goes on in cycles 0 and 1. The group ends after
+                                               the mispredicted branch, which commits without a flush.
+Commit and walk of one thread                  Commit of the thread pauses from cycle 1 through the
+                                               last walk cycle.
 Resolution and trap of one thread              The trap wins, because the branch is the trapping uop or
                                                younger.
 Trap and serializing flush                     Cannot meet. Commit serves one thread a cycle, a commit
@@ -861,7 +883,8 @@ Cancel and late wakeup of one tag              Cannot meet, by the 7-cycle minim
                                                port.
 Clear and cancel of one bit                    Cannot meet, because a bit resolves once per allocation.
 Clear and completion of one uop                The completion is taken with the bit removed.
-Completion and squash of one uop               The completion is ignored in the flush cycle.
+Completion and squash of one uop               The completion is ignored in the flush cycle, and an
+                                               exception recorded for the uop is dropped.
 Report for a squashed uop                      An outcome, completion, resolution or wakeup is ignored
                                                in the flush cycle. None may come from the next cycle.
 Two completion lanes for one ROB id            Illegal.

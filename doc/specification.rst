@@ -191,6 +191,11 @@ Serializing uops (``FuCsr``, ``FuSys``, ``FuAmo``) are never placed in a trace.
 Because the thread is refetched from the next instruction after a serializing
 uop commits, each serializing uop forms a decode block of its own.
 
+The fill unit applies one further limit, which is not part of the rule for
+decode blocks. A captured block in which a segment would span more than 63
+bytes cannot be stored (section 3.3) and is dropped. The front end's decode
+blocks need not observe this limit.
+
 3.3 Trace Slot
 ==============
 
@@ -215,10 +220,10 @@ imm            21:1     Immediate
 pred_taken     0        Stored direction of a conditional branch
 =============  =======  =========================================================
 
-The PC of a slot is ``seg_base[segment] + offset``. A segment that spans more
-than 63 bytes therefore ends the trace, and the fill unit drops its block.
-Slots beyond the trace's count are zero. Each source (``tsrc_t``, 8 bits) is a
-2-bit kind above a 6-bit value, coded as the following table shows.
+The PC of a slot is ``seg_base[segment] + offset``, and the 6-bit offset is the
+reason for the segment limit of section 3.2. Slots beyond the trace's count are
+zero. Each source (``tsrc_t``, 8 bits) is a 2-bit kind above a 6-bit value,
+coded as the following table shows.
 
 ============  ====  =============================================================
 Kind          Code  Value
@@ -384,9 +389,14 @@ lookup taken from the cycle after the write can hit the new trace.
 When a fence.i or an sfence.vma commits, dsc_tc clears every valid bit in one
 cycle and drops a claimed fill, which then gives no install notice. No request
 is taken in that cycle. dsc_tfill drops every captured and pending trace of
-both threads. A lookup already in F2 completes,
-because its line was valid when it was selected. The thread that executed the
-fence.i or sfence.vma is flushed by serialization (section 8.4).
+both threads. A lookup already in F2 completes, because its line was valid when
+it was selected. The thread that executed the fence.i or sfence.vma is flushed
+by serialization (section 8.4).
+
+An install notice that falls in the invalidate cycle is still shown, because
+its line was written in the cycle before, and the line is invalid from the next
+cycle. The front end's trace predictor can therefore learn a trace that is
+already gone, which costs only a miss.
 
 ===========================
 5 Thread Select and Bundles
@@ -425,8 +435,11 @@ tags, and its bundles in R1 to D against the other resources.
 * scheduler entries within the thread's scheduler cap and within the room of
   the bank that each uop is steered to, with every ALU uop counted against both
   bank 0 and bank 1,
-* load and store credits of the thread, with an AMO counted as a load, a store
-  and a bank-2 entry.
+* load and store credits of the thread.
+
+An AMO, LR or SC is counted against one load credit, one store credit and one
+bank-2 entry. The load credit is a conservative count, because dispatch takes
+only a store credit for such a uop (section 7.1).
 
 Each bank keeps ``BankShare`` = 6 entries per thread that the other thread
 cannot take, so a thread holds at most 18 entries of a bank. The room of bank b
@@ -538,33 +551,51 @@ k and marks exit k resolved. A checkpoint is freed one cycle after its line or
 decode group has passed R1 with no covered exit left unresolved, so the
 checkpoint of a line that holds no covered branch is freed as soon as the line
 has passed R1. A freed checkpoint can be taken again in the cycle after it is
-freed. A repair frees the younger checkpoints of its thread and a full flush
-frees every one, while commit never frees a checkpoint. A resolution acts only
-on a checkpoint held at the start of its cycle.
+freed. A repair frees the younger checkpoints of its thread, a walk frees
+checkpoints at its end (section 6.5) and a full flush frees every one. Commit
+never frees a checkpoint. A resolution acts only on a checkpoint held at the
+start of its cycle.
 
 6.4 One-Cycle Repair
 ====================
 
-A repair starts when a resolution with ``mispredict`` set and a valid
-checkpoint reference is accepted on the thread's lane. The resolution's
-``target`` is the PC at which the thread continues. Cycles are counted from the
-resolution.
+A mispredict resolution of a thread presented in cycle 0 is accepted when its
+poison does not meet the cancel mask of that cycle and no flush of the thread
+in that cycle squashes its branch. It is therefore ignored when such a flush
+has ``flush_all`` set or an age at or older than the branch's own. An accepted
+resolution marks its branch resolved and mispredicted in the ROB. An accepted
+mispredict is repaired from its checkpoint when its checkpoint reference is
+valid and names a held checkpoint, and by a walk otherwise (section 6.5). The
+resolution's ``target`` is the PC at which the thread continues. Cycles are
+counted from the resolution, and b is the branch's age. The steps of a repair
+are given in the following table.
 
 =====  =========================================================================
 Cycle  Action
 =====  =========================================================================
-0      Resolution presented and accepted. The thread's rename hold rises
-       (section 6.6). A trace request of the same thread in this cycle is taken
-       as the first correct-path fetch.
+0      Resolution accepted. The thread's rename hold rises (section 6.6). A
+       trace request of the same thread in this cycle is taken as the first
+       correct-path fetch.
 1      dsc_ckpt writes the merged map and the allocation heads and frees the
-       younger checkpoints. The thread's uops younger than the branch are
-       flushed in every unit and on the flush port. Resolutions of younger
-       checkpoints and of later exits are dropped.
-2      R1 accepts the thread's next bundle.
+       younger checkpoints. The ROB shows ``flush_valid`` high, ``flush_all``
+       low, ``flush_age`` b+1 and ``flush_pc`` the target, and the thread's
+       uops after the branch are squashed in every unit. Completions and
+       resolutions of squashed uops are ignored, and an exception recorded for
+       a squashed uop is dropped.
+2      The ROB returns the rows after the branch's row to the shared pool
+       (section 8.1). R1 accepts the thread's next bundle.
 =====  =========================================================================
 
-A mispredict resolution of an older checkpoint in cycle 1 restarts the repair,
-with that cycle as its cycle 0.
+Commit of the thread goes on in cycles 0 and 1. The mispredicted branch later
+ends its commit group and commits without a further flush (section 8.2). A
+trap or a serializing commit of the thread chosen in cycle 0 gives a full flush
+in cycle 1, which wins over the partial flush.
+
+A mispredict of an older branch of the thread accepted in cycle 1 starts a new
+recovery, whose cycle 1 is cycle 2. An earlier, unresolved exit of the same
+checkpoint counts as an older branch, so the older event always wins. A
+resolution of a later exit or of a younger checkpoint in cycle 1 belongs to a
+squashed uop and is ignored.
 
 The merged map gives each architectural register the tag of the slot at or
 before exit k whose ``last_writer`` bit k is set, or else the checkpoint's tag.
@@ -573,36 +604,61 @@ heads are set to the checkpoint's heads advanced by the tags of each class
 allocated up to the exit. The other thread's maps, free-list share, checkpoints
 and bundles in R1 to D are not touched.
 
-In cycle 0 the thread's request ready is high, whatever its queue and its
-outstanding decode block hold, and the other thread's request ready is low.
-When the request hits, the first correct-path bundle enters R1 in cycle 2.
-Trace lines requested before cycle 0 and decode groups taken before cycle 0 are
-discarded.
+The thread's correct-path trace request has the lookup port in cycle 0, as the
+request ready rules of the Dschubba-SMT Interface Specification, section 3.1,
+give it. When the request hits, the first correct-path bundle enters R1 in
+cycle 2. Trace lines requested before cycle 0 and decode groups taken before
+cycle 0 are discarded.
 
 When both threads resolve mispredicts in the same cycle, both are repaired in
-cycle 1 independently. The lookup port and R1 take one thread a cycle, so one
-thread's bundle enters R1 in cycle 2 and the other's in cycle 3. This is a limit
-of the specification, and the harness reports such events apart from single
-repairs.
+cycle 1, because maps and heads are kept per thread. The lookup port and R1
+take one thread a cycle, and the tie always goes to thread 0. Its request has
+the lookup port in cycle 0 and its bundle enters R1 in cycle 2, while thread 1's
+bundle enters R1 in cycle 3. This fixed order is a limit of the specification,
+and the harness reports such events apart from single repairs.
 
 6.5 Walk
 ========
 
-A mispredict resolution without a valid checkpoint reference is repaired by a
-walk. Commit of that thread pauses. In cycle 1 the speculative map is loaded
-from the architectural map and the allocation heads from the commit heads, and
-the younger uops are flushed as for a repair. From cycle 2 dsc_ckpt walks the
-thread's uncommitted ROB entries from the oldest up to and including the branch,
-six uops a cycle, writing each destination mapping and advancing the heads. For
-n uops the walk takes ceil(n/6) cycles, and R1 accepts the thread's next bundle
-in the cycle after the last walk cycle. The other thread renames and commits as
-before.
+A mispredict whose checkpoint reference is invalid, or names a free checkpoint,
+is repaired by a walk. The thread's rename is held from cycle 0, and the other
+thread renames and commits as before. In cycle 1 the ROB shows the same partial
+flush as for a repair, and the speculative map is loaded from the architectural
+map and the allocation heads from the commit heads, both including the commit
+group shown in cycle 1. Commit of the thread pauses from cycle 1 through the
+last walk cycle, so no commit group of the thread is chosen in those cycles.
 
-One walk runs at a time. A walk needed by the other thread starts in the cycle
-after the running walk ends. A resolution of an older branch of the walking
-thread restarts repair from that branch, from its checkpoint when it holds one
-and by a new walk otherwise. A resolution of a uop that the walk's flush
-squashed is ignored.
+The walk covers the thread's n ROB entries from the oldest uncommitted one up
+to and including the branch, six a cycle, writing each destination mapping and
+advancing the allocation heads. n includes the dead columns of cut rows that
+the head has not yet passed (section 8.1). The steps of a walk that starts in
+cycle s are given in the following table. With the walk port free, s is
+cycle 1.
+
+========================  ==========================================================
+Cycle                     Action
+========================  ==========================================================
+0                         Resolution accepted, rename of the thread held
+1                         Partial flush, map and heads loaded, commit of the thread
+                          paused
+s                         Walk starts
+s+1 to s+ceil(n/6)        Map writes and head advances, six entries a cycle. The
+                          last of these cycles is the last walk cycle.
+s+ceil(n/6)+1             R1 accepts the thread's next bundle and commit resumes
+========================  ==========================================================
+
+One walk runs at a time. A waiting walk starts in the cycle after the running
+walk's last cycle, and when walks of both threads wait, the threads take turns.
+The cycle-1 load, flush and commit pause of a waiting walk happen as usual.
+
+A resolution of an older branch of the thread, or a full flush of the thread,
+cancels its waiting or running walk. After such a resolution, recovery restarts
+from that branch, by a repair when its checkpoint is held and by a new walk
+otherwise.
+
+At the end of a walk, every checkpoint of the thread that no unresolved branch
+older than the walked branch names is freed. Each ROB entry holds its uop's
+checkpoint reference for this purpose.
 
 6.6 Flushes
 ===========
@@ -667,7 +723,8 @@ Bank  Classes                        Ports
 
 An ALU uop goes to bank 0 or bank 1. Bank 0 takes the fewest of the bundle's
 ALU uops that leave bank 1 at most one entry ahead of bank 0, within each
-bank's room for the thread (section 5.2). One integer divide is selected a
+bank's room for the thread (section 5.2). This comparison counts the total
+occupancy of each bank, with the entries of both threads. One integer divide is selected a
 cycle, on I1 only, and one FP divide or square root, on FP1 only, because the
 execution cluster has one divider of each kind. CSR and ``FuSys`` uops issue on
 I3 with the ALU timing. An AMO, LR or SC issues on ST as a serializing uop. The
@@ -854,20 +911,31 @@ above 2. A thread fills its tail row first and then takes the lowest-numbered
 free rows. A row returns to the shared pool in the cycle in which the commit of
 its column 3 appears on the commit port, or when its uops are squashed. A flush,
 full or partial, closes the thread's tail row, so its next uop starts a new row
-at column 0. A partly committed head row and a partly filled tail row per thread
-strand at most 12 entries, and the caps count whole rows. Each entry holds
-completion and exception state, PC, destination class, architectural register
-and tag, previous tag, checkpoint reference, and the flags for control, load,
-store and serializing uops.
+at column 0. Each entry holds completion and exception state, PC, destination
+class, architectural register and tag, previous tag, checkpoint reference, and
+the flags for control, load, store and serializing uops.
+
+A partial flush cuts the row that holds the mispredicted branch. The rows after
+it return to the pool in cycle 2 of the repair or walk. The cut row becomes the
+thread's tail row, closed as above, and its columns after the branch are dead.
+In this build dispatch does not refill a cut row. When the head reaches the
+dead columns, it passes them in one cycle without commit, and the row then
+returns to the pool.
+
+A partly committed head row and a partly filled tail row per thread strand at
+most 12 entries. Each partial flush can strand up to 3 more entries in its cut
+row until the head passes them, a limit of this build. The caps count whole
+rows.
 
 8.2 Commit and Release
 ======================
 
-A thread is ready to commit when its oldest uop has completed and no walk of
-that thread is running. Each cycle one ready thread commits up to six of its
-oldest completed uops. When both threads are ready, the thread that did not
-commit or trap last goes first. A commit group ends before a uop that is not
-complete or holds an exception, and after a serializing uop. A conditional
+A thread is ready to commit when its oldest uop has completed and a walk does
+not pause its commit (section 6.5). Each cycle one ready thread commits up to
+six of its oldest completed uops. When both threads are ready, the thread that
+did not commit or trap last goes first. A commit group ends before a uop that
+is not complete or holds an exception, after a serializing uop and after a
+mispredicted branch. A conditional
 branch or an indirect jump is complete only when both its completion and its
 resolution have arrived.
 
@@ -876,8 +944,9 @@ resolution one cycle after. A dispatched uop reaches the head of its thread two
 cycles after its D cycle at the earliest. A commit group chosen in cycle c
 appears on the commit and trap ports, on the release to the free lists and on
 the event counters in cycle c+1, so a uop completed in cycle p appears on the
-commit port in p+4 at the earliest. A trap, a serializing commit or a mispredict
-at the ROB head flushes its thread in that same cycle c+1.
+commit port in p+4 at the earliest. A trap or a serializing commit flushes its
+thread in that same cycle c+1. A mispredicted branch commits without a flush,
+because its thread was flushed in cycle 1 of its repair or walk.
 
 For each committed destination the architectural map's previous tag is released
 to the thread's free list and the architectural map takes the new tag, on both
@@ -1097,28 +1166,25 @@ The models leave out the following:
 14 Implementation Status
 ========================
 
-The state of each feature is given in the following table. Until one-cycle
-repair and the walk are built, a mispredict is recovered when the branch reaches
-the ROB head: the branch commits, and the thread is flushed as for a serializing
-uop, with the refetch PC given in the Dschubba-SMT Interface Specification,
-section 3.9.
+The state of each feature is given in the following table. A feature in design
+is built in RTL, and its details can still change.
 
-==============================================  ===========================
-Feature                                         Status
-==============================================  ===========================
-Trace lookup and delivery                       in design
-Trace build and install                         in design
-Thread select and bundle formation              in design
-Rename and free lists                           in design
-Checkpoint capture                              in design
-One-cycle repair                                specified, not yet built
-Walk                                            specified, not yet built
-Dispatch                                        in design
-Wakeup and select                               in design
-Speculative load wakeup and poison              in design
-Load miss and conflict cancel, replay throttle  specified, not yet built
-Commit, traps and serializing uops              in design
-Power enables, registers and counters           in design
-smt2 build top                                  in design
-lite build top                                  specified, not yet built
-==============================================  ===========================
+==============================================  ==========================  ========================
+Feature                                         Units                       Status
+==============================================  ==========================  ========================
+Trace lookup and delivery                       dsc_tc                      in design
+Trace build and install                         dsc_tfill                   in design
+Thread select and bundle formation              dsc_tsel                    in design
+Rename and free lists                           dsc_rat, dsc_free           in design
+Checkpoint capture                              dsc_ckpt                    in design
+One-cycle repair                                dsc_rat, dsc_ckpt, dsc_rob  in design
+Walk                                            dsc_rat, dsc_ckpt, dsc_rob  in design
+Dispatch                                        dsc_disp                    in design
+Wakeup and select                               dsc_sched                   in design
+Speculative load wakeup and poison              dsc_sched, dsc_replay       in design
+Load miss and conflict cancel, replay throttle  dsc_sched, dsc_replay       specified, not yet built
+Commit, traps and serializing uops              dsc_rob                     in design
+Power enables, registers and counters           dsc_pm                      in design
+smt2 build top                                  dsc_top                     in design
+lite build top                                  dsc_top                     specified, not yet built
+==============================================  ==========================  ========================
