@@ -10,6 +10,9 @@ interface dsc_flush_if;
   logic [NumThreads-1:0]       all;
   age_t [NumThreads-1:0]       age;
 
+  // Mispredicted branch of a partial flush, the last uop kept
+  rob_id_t [NumThreads-1:0]    branch_id;
+
   // fence.i or sfence.vma committed
   logic                        invalidate;
 
@@ -24,6 +27,7 @@ interface dsc_flush_if;
       output valid,
       output all,
       output age,
+      output branch_id,
       output invalidate,
       output arch_map,
       output oldest_valid,
@@ -34,6 +38,7 @@ interface dsc_flush_if;
       input valid,
       input all,
       input age,
+      input branch_id,
       input invalidate,
       input arch_map,
       input oldest_valid,

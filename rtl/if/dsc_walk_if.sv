@@ -15,6 +15,12 @@ interface dsc_walk_if;
   map_write_t [WalkWidth-1:0]      lane;
   logic                            done;
 
+  // Checkpoints named by unresolved branches among the entries read
+  logic [CkptsPerThread-1:0]       keep;
+
+  // Commit heads after this cycle's commits, where a walk starts
+  heads_t [NumThreads-1:0]         commit_head;
+
   // Commit of the walking thread is paused
   logic [NumThreads-1:0]           pause;
 
@@ -25,7 +31,9 @@ interface dsc_walk_if;
       output pause,
       input  lane_valid,
       input  lane,
-      input  done
+      input  done,
+      input  keep,
+      input  commit_head
   );
 
   modport rob(
@@ -35,6 +43,8 @@ interface dsc_walk_if;
       input  pause,
       output lane_valid,
       output lane,
-      output done
+      output done,
+      output keep,
+      output commit_head
   );
 endinterface

@@ -1,5 +1,5 @@
 // =============================================================================
-// dsc_ckpt.sv : rename checkpoints, capture and freeing
+// dsc_ckpt.sv : rename checkpoints, repair and walk
 // =============================================================================
 
 module dsc_ckpt
@@ -55,6 +55,21 @@ module dsc_ckpt
   logic [NumThreads-1:0][1:0] repair_exit_q;
   logic [NumThreads-1:0] repair_start;
   logic [NumThreads-1:0] hold;
+
+  // Walk requests, threads waiting for the port, and the port
+  logic [NumThreads-1:0] walk_request;
+  logic [NumThreads-1:0] walk_restore_q;
+  logic [NumThreads-1:0] walk_wait_q;
+  rob_id_t [NumThreads-1:0] walk_last_q;
+  logic [NumThreads-1:0] recovery_kill;
+  logic walk_active_q;
+  thread_t walk_thread_q;
+  thread_t walk_served_q;
+  heads_t walk_head_q;
+  heads_t walk_head_next;
+  logic [CkptsPerThread-1:0] walk_keep_q;
+  logic walk_end;
+  logic [CkptsPerThread-1:0] walk_keep;
 
   // ===========================================================================
   // Head arithmetic
@@ -212,10 +227,13 @@ module dsc_ckpt
   for (genvar t = 0; t < NumThreads; t++) begin : g_thread
     logic r1_here;
     logic full_flush;
-    logic res_here;
     logic res_squashed;
+    logic res_ok;
+    logic res_held;
+    logic res_here;
     ckpt_ref_t res_ckpt;
     logic res_mispredict;
+    logic walk_owner;
     logic [CkptsPerThread-1:0] take_first;
     logic [CkptsPerThread-1:0] take_second;
 
@@ -224,22 +242,49 @@ module dsc_ckpt
     assign res_ckpt = resolve.res[t].ckpt;
     assign res_mispredict = resolve.res[t].mispredict;
 
-    // In repair cycle 1 a resolution of a uop behind the repaired exit is
-    // still possible and is dropped, because that uop is being squashed
-    assign res_squashed = repair_q[t] &&
-        (older_q[t][repair_id_q[t]][res_ckpt.id] ||
-         (res_ckpt.id == repair_id_q[t] && res_ckpt.exit > repair_exit_q[t]));
-    assign res_here = resolve.valid[t] && res_ckpt.valid && !full_flush && !res_squashed &&
-        used_q[t][res_ckpt.id];
+    // A resolution of a uop that this cycle's flush squashes is ignored, by
+    // the same age rule the reorder buffer applies
+    assign res_squashed = flush.valid[t] && (flush.all[t] || !age_younger(
+        flush.age[t], resolve.res[t].age
+    ));
+    assign res_ok = resolve.valid[t] && !res_squashed;
+    assign res_held = res_ckpt.valid && used_q[t][res_ckpt.id];
+    assign res_here = res_ok && res_held;
 
     assign repair_start[t] = res_here && res_mispredict;
-    assign hold[t] = repair_start[t] || repair_q[t];
+    assign walk_request[t] = res_ok && res_mispredict && !res_held;
+    assign recovery_kill[t] = repair_start[t] || walk_request[t] || full_flush;
+
+    assign walk_owner = walk_active_q && walk_thread_q == thread_t'(t);
+    assign walk.pause[t] = walk_wait_q[t] || walk_owner;
+    assign hold[t] = repair_start[t] || repair_q[t] || walk_request[t] || walk.pause[t];
 
     always_ff @(posedge clk) begin
       if (!rst_n || full_flush) begin
         repair_q[t] <= 1'b0;
       end else begin
         repair_q[t] <= repair_start[t];
+      end
+    end
+
+    // A newer recovery of the thread replaces a waiting or running walk
+    always_ff @(posedge clk) begin
+      if (!rst_n || full_flush) begin
+        walk_restore_q[t] <= 1'b0;
+        walk_wait_q[t]    <= 1'b0;
+      end else begin
+        walk_restore_q[t] <= walk_request[t];
+        if (walk_request[t]) begin
+          walk_wait_q[t] <= 1'b1;
+        end else if (repair_start[t] || (walk.start && walk.thread == thread_t'(t))) begin
+          walk_wait_q[t] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (walk_request[t]) begin
+        walk_last_q[t] <= resolve.res[t].rob_id;
       end
     end
 
@@ -258,6 +303,7 @@ module dsc_ckpt
       logic resolve_here;
       logic release_now;
       logic release_younger;
+      logic release_walked;
 
       always_comb begin
         take[0] = r1_here && grant[0] && grant_id[0] == ckpt_id_t'(c);
@@ -289,8 +335,11 @@ module dsc_ckpt
 
         release_now = used_q[t][c] && !open_q[t][c] && pending_q[t][c] == '0;
 
-        // Repair frees the checkpoints taken after the repaired one
+        // Repair frees the checkpoints taken after the repaired one. A walk
+        // frees at its end every checkpoint that no unresolved branch up to
+        // the mispredicted one names, which are those taken after it.
         release_younger = repair_q[t] && older_q[t][repair_id_q[t]][c];
+        release_walked = walk_end && walk_thread_q == thread_t'(t) && !walk_keep[c];
       end
 
       always_ff @(posedge clk) begin
@@ -302,7 +351,7 @@ module dsc_ckpt
           used_q[t][c]    <= 1'b1;
           open_q[t][c]    <= bundle.trace && !end_seen;
           pending_q[t][c] <= set_pending;
-        end else if (release_now || release_younger) begin
+        end else if (release_now || release_younger || release_walked) begin
           used_q[t][c]    <= 1'b0;
           open_q[t][c]    <= 1'b0;
           pending_q[t][c] <= '0;
@@ -415,7 +464,7 @@ module dsc_ckpt
       end
 
       always_ff @(posedge clk) begin
-        if (!rst_n || full_flush || repair_q[t]) begin
+        if (!rst_n || full_flush || repair_q[t] || walk_restore_q[t]) begin
           line_q[t][p] <= '0;
         end else if (ends) begin
           line_q[t][p] <= '0;
@@ -464,9 +513,12 @@ module dsc_ckpt
       end
     end
 
+    // A walk starts from the architectural map and the commit heads
     always_comb begin
       ckpt.restore_map[t] = map_q[t][entry];
-      if (trace_q[t][entry]) begin
+      if (walk_restore_q[t]) begin
+        ckpt.restore_map[t] = flush.arch_map[t];
+      end else if (trace_q[t][entry]) begin
         for (int k = 0; k < TraceSlots; k++) begin
           if (merge_slot[k]) begin
             ckpt.restore_map[t][map_index(slot_q[t][entry][k].dst.areg)] =
@@ -478,7 +530,11 @@ module dsc_ckpt
 
     always_comb begin
       heads.restore_head[t] = heads_q[t][entry];
-      if (trace_q[t][entry]) begin
+      if (walk_restore_q[t]) begin
+        heads.restore_head[t] = walk.commit_head[t];
+      end else if (!repair_q[t]) begin
+        heads.restore_head[t] = walk_head_next;
+      end else if (trace_q[t][entry]) begin
         heads.restore_head[t].int_ptr =
             int_advance(heads_q[t][entry].int_ptr[IntPtrWidth-1:0], int_slots);
         heads.restore_head[t].fp_ptr =
@@ -486,29 +542,87 @@ module dsc_ckpt
       end
     end
 
-    assign ckpt.restore[t]  = repair_q[t];
-    assign heads.restore[t] = repair_q[t];
+    assign ckpt.restore[t] = repair_q[t] || walk_restore_q[t];
+    assign heads.restore[t] = repair_q[t] || walk_restore_q[t] ||
+        (walk_active_q && walk_thread_q == thread_t'(t));
     assign events.repair[t] = repair_q[t];
+    assign events.walk[t] = walk_restore_q[t];
+    assign events.walk_busy[t] = walk.pause[t];
   end
 
-  assign ckpt.hold        = hold;
+  assign ckpt.hold = hold;
 
   // ===========================================================================
   // Walk
   // ===========================================================================
 
-  // Without a checkpoint a mispredict is recovered by the full-thread flush
-  // at the reorder buffer head, so the walk stays idle
-  assign ckpt.walk        = 1'b0;
-  assign ckpt.walk_thread = '0;
-  assign ckpt.walk_write  = '0;
+  // One walk runs at a time. A waiting thread takes the port in the cycle
+  // after the running walk ends, the threads alternating when both wait.
+  thread_t walk_pick;
+  logic walk_any;
 
-  assign walk.start       = 1'b0;
-  assign walk.thread      = '0;
-  assign walk.last        = '0;
-  assign walk.pause       = '0;
+  always_comb begin
+    walk_any = (walk_wait_q != '0) && !walk_active_q;
+    if (walk_wait_q[0] && walk_wait_q[1]) begin
+      walk_pick = !walk_served_q;
+    end else begin
+      walk_pick = walk_wait_q[1];
+    end
+  end
 
-  assign events.walk      = '0;
-  assign events.walk_busy = '0;
+  assign walk.start  = walk_any;
+  assign walk.thread = walk_pick;
+  assign walk.last   = walk_last_q[walk_pick];
+
+  // Entries read out by the reorder buffer, oldest first
+  always_comb begin
+    logic [2:0] int_step;
+    logic [2:0] fp_step;
+    int_step = '0;
+    fp_step  = '0;
+    for (int i = 0; i < WalkWidth; i++) begin
+      ckpt.walk_write[i] = walk.lane[i];
+      ckpt.walk_write[i].valid = walk.lane_valid[i] && walk.lane[i].valid;
+      if (ckpt.walk_write[i].valid) begin
+        if (walk.lane[i].areg.fp) begin
+          fp_step = fp_step + 3'd1;
+        end else begin
+          int_step = int_step + 3'd1;
+        end
+      end
+    end
+    walk_head_next.int_ptr = int_advance(walk_head_q.int_ptr[IntPtrWidth-1:0], 5'(int_step));
+    walk_head_next.fp_ptr  = fp_advance(walk_head_q.fp_ptr[FpPtrWidth-1:0], 5'(fp_step));
+  end
+
+  assign ckpt.walk        = walk_active_q;
+  assign ckpt.walk_thread = walk_thread_q;
+
+  assign walk_keep        = walk_keep_q | walk.keep;
+  assign walk_end         = walk_active_q && walk.done && !recovery_kill[walk_thread_q];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_active_q <= 1'b0;
+      walk_thread_q <= '0;
+      walk_served_q <= '0;
+    end else if (walk_any) begin
+      walk_active_q <= !recovery_kill[walk_pick];
+      walk_thread_q <= walk_pick;
+      walk_served_q <= walk_pick;
+    end else if (walk_active_q && (walk.done || recovery_kill[walk_thread_q])) begin
+      walk_active_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_any) begin
+      walk_head_q <= walk.commit_head[walk_pick];
+      walk_keep_q <= '0;
+    end else if (walk_active_q) begin
+      walk_head_q <= walk_head_next;
+      walk_keep_q <= walk_keep;
+    end
+  end
 
 endmodule

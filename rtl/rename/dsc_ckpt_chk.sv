@@ -23,8 +23,20 @@ module dsc_ckpt_chk
     input logic         [ NumThreads-1:0][               1:0][ CkptIdWidth:0] line_q,
     input ckpt_ref_t    [BundleWidth-1:0]                                     lane_ckpt,
     input logic         [ NumThreads-1:0]                                     repair_q,
-    input logic         [ NumThreads-1:0]                                     hold
+    input logic         [ NumThreads-1:0]                                     hold,
+    input logic         [ NumThreads-1:0]                                     walk_request,
+    input logic         [ NumThreads-1:0]                                     walk_restore,
+    input logic         [ NumThreads-1:0]                                     walk_wait,
+    input logic         [ NumThreads-1:0]                                     pause,
+    input logic                                                               walk_active,
+    input thread_t                                                            walk_thread,
+    input logic                                                               walk_start,
+    input logic                                                               walk_end,
+    input logic         [ NumThreads-1:0]                                     restore
 );
+
+  // A walk reads at most every entry of the reorder buffer
+  localparam int WalkMaxCycles = (RobEntries + WalkWidth - 1) / WalkWidth;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -70,10 +82,11 @@ module dsc_ckpt_chk
       a_free_bound :
       assert property (used_q[t][c] && !open_q[t][c] && pending_q[t][c] == '0 |=> !used_q[t][c]);
 
-      // Freed only by resolution, line end, repair or full flush
+      // Freed only by resolution, line end, repair, walk end or full flush
       a_free_reason :
       assert property (used_q[t][c] && (open_q[t][c] || pending_q[t][c] != '0) &&
-                       !(flush_valid[t] && flush_all[t]) && !repair_q[t] |=> used_q[t][c]);
+                       !(flush_valid[t] && flush_all[t]) && !repair_q[t] &&
+                       !(walk_end && walk_thread == thread_t'(t)) |=> used_q[t][c]);
     end
 
     for (genvar p = 0; p < 2; p++) begin : g_line
@@ -102,7 +115,57 @@ module dsc_ckpt_chk
 
     c_repair :
     cover property (repair_q[t]);
+
+    // A walk loads the architectural map and the commit heads in cycle 1 and
+    // pauses commit from then on until it ends
+    a_walk_restore :
+    assert property (walk_request[t] && !(flush_valid[t] && flush_all[t]) |=> walk_restore[t]
+                     && restore[t] && pause[t]);
+
+    a_pause_held :
+    assert property (pause[t] |-> hold[t]);
+
+    // Cycles a walk of this thread has waited for the port, and has held it
+    logic [5:0] wait_cycles;
+    logic [5:0] port_cycles;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !walk_wait[t]) begin
+        wait_cycles <= '0;
+      end else begin
+        wait_cycles <= wait_cycles + 6'd1;
+      end
+      if (!rst_n || !(walk_active && walk_thread == thread_t'(t))) begin
+        port_cycles <= '0;
+      end else begin
+        port_cycles <= port_cycles + 6'd1;
+      end
+    end
+
+    a_walk_wait_bound :
+    assert property (wait_cycles <= 6'(WalkMaxCycles + 1));
+
+    a_walk_port_bound :
+    assert property (port_cycles <= 6'(WalkMaxCycles));
+
+    // Rename and commit resume the cycle after the last walk cycle
+    a_walk_release :
+    assert property (walk_end && walk_thread == thread_t'(t) |=> !pause[t]);
+
+    c_walk_end :
+    cover property (walk_end && walk_thread == thread_t'(t));
+
+    c_walk_behind_other :
+    cover property (walk_wait[t] && walk_active && walk_thread != thread_t'(t));
   end
+
+  // A walk starts only on a free port
+  a_start_free :
+  assert property (walk_start |-> !walk_active);
+
+  // The walking thread holds its commit paused
+  a_one_port :
+  assert property (walk_active |-> pause[walk_thread]);
 
   a_reset_all_free :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |=> used_q == '0);
@@ -137,5 +200,14 @@ bind dsc_ckpt dsc_ckpt_chk u_ckpt_chk (
     .line_q      (line_q),
     .lane_ckpt   (ckpt.lane_ckpt),
     .repair_q    (repair_q),
-    .hold        (hold)
+    .hold        (hold),
+    .walk_request(walk_request),
+    .walk_restore(walk_restore_q),
+    .walk_wait   (walk_wait_q),
+    .pause       (walk.pause),
+    .walk_active (walk_active_q),
+    .walk_thread (walk_thread_q),
+    .walk_start  (walk.start),
+    .walk_end    (walk_end),
+    .restore     (ckpt.restore)
 );

@@ -66,6 +66,7 @@ module dsc_rob
     ptag_ref_t dst_tag;
     logic      load;
     logic      store;
+    ckpt_ref_t ckpt;
   } payload_t;
 
   typedef struct packed {
@@ -75,12 +76,6 @@ module dsc_rob
     cause_t               cause;
     logic [XlenWidth-1:0] tval;
   } comp_stage_t;
-
-  typedef struct packed {
-    logic valid;
-    age_t age;
-    pc_t  target;
-  } redirect_record_t;
 
   // Each takes one field of the id, so the other bits are unused by design
   /* verilator lint_off UNUSEDSIGNAL */
@@ -97,40 +92,45 @@ module dsc_rob
   // State
   // ===========================================================================
 
-  state_t           [    RobRows-1:0][  RobCols-1:0] state_q;
-  state_t           [    RobRows-1:0][  RobCols-1:0] state_d;
-  payload_t         [    RobRows-1:0][  RobCols-1:0] payload_q;
+  state_t   [    RobRows-1:0][  RobCols-1:0] state_q;
+  state_t   [    RobRows-1:0][  RobCols-1:0] state_d;
+  payload_t [    RobRows-1:0][  RobCols-1:0] payload_q;
 
-  logic             [    RobRows-1:0]                row_alloc_q;
-  logic             [    RobRows-1:0]                row_owner_q;
-  slot_t            [    RobRows-1:0]                row_slot_q;
+  logic     [    RobRows-1:0]                row_alloc_q;
+  logic     [    RobRows-1:0]                row_owner_q;
+  slot_t    [    RobRows-1:0]                row_slot_q;
 
-  row_t             [ NumThreads-1:0][ListDepth-1:0] list_row_q;
-  slot_t            [ NumThreads-1:0]                list_head_q;
-  slot_t            [ NumThreads-1:0]                list_tail_q;
-  row_t             [ NumThreads-1:0]                list_count_q;
-  col_t             [ NumThreads-1:0]                head_col_q;
-  logic             [ NumThreads-1:0][          7:0] uops_held_q;
+  row_t     [ NumThreads-1:0][ListDepth-1:0] list_row_q;
+  slot_t    [ NumThreads-1:0]                list_head_q;
+  slot_t    [ NumThreads-1:0]                list_tail_q;
+  row_t     [ NumThreads-1:0]                list_count_q;
+  col_t     [ NumThreads-1:0]                head_col_q;
+  logic     [ NumThreads-1:0][          7:0] uops_held_q;
 
-  redirect_record_t [ NumThreads-1:0]                redirect_q;
+  thread_t                                   last_thread_q;
 
-  thread_t                                           last_thread_q;
+  // Flush acting this cycle, partial ones keep the uops up to the branch
+  logic     [ NumThreads-1:0]                flush_q;
+  logic     [ NumThreads-1:0]                flush_all_q;
+  age_t     [ NumThreads-1:0]                flush_age_q;
+  pc_t      [ NumThreads-1:0]                flush_pc_q;
+  rob_id_t  [ NumThreads-1:0]                cut_id_q;
 
-  // Flush acting this cycle
-  logic             [ NumThreads-1:0]                flush_q;
-  pc_t              [ NumThreads-1:0]                flush_pc_q;
+  // Resolutions taken this cycle, and mispredicts among them
+  logic     [ NumThreads-1:0]                res_take;
+  logic     [ NumThreads-1:0]                cut_take;
 
   // ===========================================================================
   // Dispatch
   // ===========================================================================
 
-  logic                                              disp_ok;
-  logic             [BundleWidth-1:0]                write_ok;
-  logic             [            1:0]                append_ok;
-  slot_t            [            1:0]                append_slot;
-  logic             [    RobRows-1:0]                squash_rows;
-  logic             [            2:0]                disp_count;
-  logic             [            1:0]                append_count;
+  logic                                      disp_ok;
+  logic     [BundleWidth-1:0]                write_ok;
+  logic     [            1:0]                append_ok;
+  slot_t    [            1:0]                append_slot;
+  logic     [    RobRows-1:0]                squash_rows;
+  logic     [            2:0]                disp_count;
+  logic     [            1:0]                append_count;
 
   // A dispatch of a thread in its flush cycle is squashed, and its new rows go back
   assign disp_ok = dispatch.valid && !flush_q[dispatch.thread];
@@ -157,6 +157,38 @@ module dsc_rob
   end
 
   // ===========================================================================
+  // Squash region of this cycle's flush
+  // ===========================================================================
+
+  // A partial flush squashes the rows after the branch's row in the thread's
+  // list and the columns after the branch in its own row
+  logic  [NumThreads-1:0] partial;
+  slot_t [NumThreads-1:0] cut_distance;
+  row_t  [NumThreads-1:0] cut_row;
+  col_t  [NumThreads-1:0] cut_col;
+  logic  [   RobRows-1:0] flush_rows;
+
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      partial[t]      = flush_q[t] && !flush_all_q[t];
+      cut_row[t]      = row_of(cut_id_q[t]);
+      cut_col[t]      = col_of(cut_id_q[t]);
+      cut_distance[t] = row_slot_q[cut_row[t]] - list_head_q[t];
+    end
+    for (int r = 0; r < RobRows; r++) begin
+      thread_t owner;
+      owner = row_owner_q[r];
+      flush_rows[r] = row_alloc_q[r] && flush_q[owner] && (flush_all_q[owner]
+          || (row_slot_q[r] - list_head_q[owner]) > cut_distance[owner]);
+    end
+  end
+
+  function automatic logic squashed(thread_t thread, rob_id_t id);
+    return flush_q[thread] && (flush_all_q[thread] || flush_rows[row_of(id)] ||
+                               (row_of(id) == cut_row[thread] && col_of(id) > cut_col[thread]));
+  endfunction
+
+  // ===========================================================================
   // Completion, staged one cycle
   // ===========================================================================
 
@@ -168,8 +200,8 @@ module dsc_rob
   // A completion whose poison meets this cycle's cancel is dropped
   always_comb begin
     for (int l = 0; l < NumCompLanes; l++) begin
-      comp_take[l] = comp_valid[l] && ((comp[l].poison & poison.cancel) == '0)
-          && !flush_q[comp[l].thread];
+      comp_take[l] = comp_valid[l] && ((comp[l].poison & poison.cancel) == '0) &&
+          !squashed(comp[l].thread, comp[l].rob_id);
     end
   end
 
@@ -195,7 +227,7 @@ module dsc_rob
 
   always_comb begin
     for (int l = 0; l < NumCompLanes; l++) begin
-      stage_ok[l] = stage_valid_q[l] && !flush_q[stage_q[l].thread];
+      stage_ok[l] = stage_valid_q[l] && !squashed(stage_q[l].thread, stage_q[l].rob_id);
     end
   end
 
@@ -229,9 +261,13 @@ module dsc_rob
   cause_t  [NumCompLanes-1:0]                exc_cause;
   logic    [NumCompLanes-1:0][XlenWidth-1:0] exc_tval;
   cause_t  [  NumThreads-1:0]                trap_cause;
+  slot_t   [  NumThreads-1:0]                cut_slot;
   logic    [  NumThreads-1:0][XlenWidth-1:0] trap_tval;
 
   always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      cut_slot[t] = row_slot_q[cut_row[t]];
+    end
     for (int l = 0; l < NumCompLanes; l++) begin
       exc_valid[l]  = stage_ok[l] && stage_q[l].exception;
       exc_thread[l] = stage_q[l].thread;
@@ -254,7 +290,10 @@ module dsc_rob
       .lane_cause (exc_cause),
       .lane_tval  (exc_tval),
       .list_head  (list_head_q),
-      .flush      (flush_q),
+      .flush      (flush_q & flush_all_q),
+      .cut        (partial),
+      .cut_slot   (cut_slot),
+      .cut_col    (cut_col),
       .cause      (trap_cause),
       .tval       (trap_tval)
   );
@@ -287,6 +326,7 @@ module dsc_rob
       write_payload[i].dst_tag = dispatch.entry[i].dst_tag;
       write_payload[i].load = dispatch.entry[i].fu == FuLoad;
       write_payload[i].store = dispatch.entry[i].fu inside {FuStore, FuAmo};
+      write_payload[i].ckpt = dispatch.entry[i].ckpt;
     end
   end
 
@@ -315,10 +355,24 @@ module dsc_rob
       col_t col;
       row = row_of(resolve.res[t].rob_id);
       col = col_of(resolve.res[t].rob_id);
-      if (resolve.valid[t] && !flush_q[t]) begin
+      if (res_take[t]) begin
         state_d[row][col].resolved = 1'b1;
         if (resolve.res[t].mispredict) begin
           state_d[row][col].mispredict = 1'b1;
+        end
+      end
+    end
+
+    // Squashed entries
+    for (int r = 0; r < RobRows; r++) begin
+      if (flush_rows[r]) begin
+        state_d[r] = '0;
+      end
+    end
+    for (int t = 0; t < NumThreads; t++) begin
+      for (int c = 0; c < RobCols; c++) begin
+        if (partial[t] && col_t'(c) > cut_col[t]) begin
+          state_d[cut_row[t]][c] = '0;
         end
       end
     end
@@ -396,7 +450,7 @@ module dsc_rob
   end
 
   // The group stops before an exception and after a serializing or
-  // mispredicted uop
+  // mispredicted uop, so that it never reaches uops squashed in this cycle
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
       logic run;
@@ -410,7 +464,7 @@ module dsc_rob
         stop = thread_lane[t][i].serial || thread_lane[t][i].mispredict;
         thread_trap[t][i] = run && thread_lane[t][i].valid && thread_lane[t][i].exception;
         thread_commit[t][i] = run && ok;
-        thread_redirect[t][i] = run && ok && stop;
+        thread_redirect[t][i] = run && ok && thread_lane[t][i].serial;
         run = run && ok && !stop;
         thread_count[t] = thread_count[t] + 3'(thread_commit[t][i]);
       end
@@ -418,10 +472,17 @@ module dsc_rob
     end
   end
 
-  // A thread is ready when its oldest uop can commit or trap
+  // A thread is ready when its oldest uop can commit or trap. A head that
+  // points past the last live column of a row cut by a partial flush moves to
+  // the next row instead, when the list holds one.
+  logic [NumThreads-1:0] skip;
+
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
-      ready[t] = (thread_commit[t][0] || thread_trap[t][0]) && !flush_q[t] && !walk.pause[t];
+      ready[t] = (thread_commit[t][0] || thread_trap[t][0]) && !(flush_q[t] && flush_all_q[t])
+          && !walk.pause[t];
+      skip[t] = !thread_lane[t][0].valid && (list_count_q[t] > row_t'(1))
+          && !(flush_q[t] && flush_all_q[t]);
     end
     sel_any = |ready;
     if (ready[0] && ready[1]) begin
@@ -468,21 +529,18 @@ module dsc_rob
   logic               group_fence;
   pc_t                event_pc;
   pc_t                event_next_pc;
-  logic               event_mispredict;
   logic [RobRows-1:0] commit_rows;
 
   always_comb begin
-    group_trap       = 1'b0;
-    group_redirect   = 1'b0;
-    group_fence      = 1'b0;
-    event_pc         = '0;
-    event_next_pc    = '0;
-    event_mispredict = 1'b0;
+    group_trap     = 1'b0;
+    group_redirect = 1'b0;
+    group_fence    = 1'b0;
+    event_pc       = '0;
+    event_next_pc  = '0;
     for (int i = 0; i < CommitWidth; i++) begin
       if (lane_trap[i] || lane_redirect[i]) begin
-        event_pc         = lane_payload[i].pc;
-        event_next_pc    = lane_next_pc[i];
-        event_mispredict = lane_redirect[i] && lane_state[i].mispredict;
+        event_pc      = lane_payload[i].pc;
+        event_next_pc = lane_next_pc[i];
       end
       group_trap     = group_trap || lane_trap[i];
       group_redirect = group_redirect || lane_redirect[i];
@@ -499,20 +557,31 @@ module dsc_rob
     if (rows_done >= 2'd2) begin
       commit_rows[sel_row[1]] = 1'b1;
     end
+    for (int t = 0; t < NumThreads; t++) begin
+      if (skip[t]) begin
+        commit_rows[win_row[t][0]] = 1'b1;
+      end
+    end
   end
 
   // ===========================================================================
   // Row lists and occupancy
   // ===========================================================================
 
-  logic [RobRows-1:0] flush_rows;
   logic [RobRows-1:0] row_release_q;
+  logic [NumThreads-1:0][7:0] squash_count;
 
+  // Squashed uops of a partial flush, counted over the live entries
   always_comb begin
-    flush_rows = '0;
-    for (int r = 0; r < RobRows; r++) begin
-      if (row_alloc_q[r] && flush_q[row_owner_q[r]]) begin
-        flush_rows[r] = 1'b1;
+    for (int t = 0; t < NumThreads; t++) begin
+      squash_count[t] = '0;
+      for (int r = 0; r < RobRows; r++) begin
+        for (int c = 0; c < RobCols; c++) begin
+          if (state_q[r][c].valid && row_owner_q[r] == thread_t'(t)
+              && (flush_rows[r] || (r == int'(cut_row[t]) && col_t'(c) > cut_col[t]))) begin
+            squash_count[t] = squash_count[t] + 8'd1;
+          end
+        end
       end
     end
   end
@@ -537,11 +606,26 @@ module dsc_rob
         uops_in  = (dispatch.thread == thread_t'(t)) ? 8'(disp_count) : '0;
         rows_out = (sel_any && sel_thread == thread_t'(t)) ? row_t'(thread_head_pos[t][3:2]) : '0;
         uops_out = (sel_any && sel_thread == thread_t'(t)) ? 8'(thread_count[t]) : '0;
-        if (flush_q[t]) begin
+        if (skip[t]) begin
+          rows_out = row_t'(1);
+        end
+        if (flush_q[t] && flush_all_q[t]) begin
           list_head_q[t]  <= list_tail_q[t];
           list_count_q[t] <= '0;
           head_col_q[t]   <= '0;
           uops_held_q[t]  <= '0;
+        end else if (flush_q[t]) begin
+          // The list ends at the branch's row, which becomes the tail row
+          list_head_q[t]  <= list_head_q[t] + slot_t'(rows_out);
+          list_tail_q[t]  <= row_slot_q[cut_row[t]] + slot_t'(1);
+          list_count_q[t] <= row_t'(cut_distance[t]) + row_t'(1) - rows_out;
+          uops_held_q[t]  <= uops_held_q[t] - uops_out - squash_count[t];
+          if (sel_any && sel_thread == thread_t'(t)) begin
+            head_col_q[t] <= thread_head_pos[t][1:0];
+          end
+          if (skip[t]) begin
+            head_col_q[t] <= '0;
+          end
         end else begin
           list_head_q[t]  <= list_head_q[t] + slot_t'(rows_out);
           list_tail_q[t]  <= list_tail_q[t] + slot_t'(rows_in);
@@ -549,6 +633,9 @@ module dsc_rob
           uops_held_q[t]  <= uops_held_q[t] + uops_in - uops_out;
           if (sel_any && sel_thread == thread_t'(t)) begin
             head_col_q[t] <= thread_head_pos[t][1:0];
+          end
+          if (skip[t]) begin
+            head_col_q[t] <= '0;
           end
         end
       end
@@ -587,38 +674,17 @@ module dsc_rob
   end
 
   // ===========================================================================
-  // Redirect records
+  // Resolutions
   // ===========================================================================
 
-  logic [NumThreads-1:0] redirect_take;
-
+  // A resolution of a uop squashed by this cycle's flush is ignored. An
+  // accepted mispredict truncates the thread after the branch next cycle, so
+  // its commit later flushes nothing.
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
-      redirect_take[t] = resolve.valid[t] && resolve.res[t].mispredict;
-      if (redirect_q[t].valid && age_younger(resolve.res[t].age, redirect_q[t].age)) begin
-        redirect_take[t] = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int t = 0; t < NumThreads; t++) begin
-        redirect_q[t].valid <= 1'b0;
-      end
-    end else begin
-      for (int t = 0; t < NumThreads; t++) begin
-        if (flush_q[t]) begin
-          redirect_q[t].valid <= 1'b0;
-        end else begin
-          // Keep the oldest mispredicted branch of the thread
-          if (redirect_take[t]) begin
-            redirect_q[t].valid  <= 1'b1;
-            redirect_q[t].age    <= resolve.res[t].age;
-            redirect_q[t].target <= resolve.res[t].target;
-          end
-        end
-      end
+      res_take[t] = resolve.valid[t] &&
+          !(flush_q[t] && (flush_all_q[t] || !age_younger(flush_age_q[t], resolve.res[t].age)));
+      cut_take[t] = res_take[t] && resolve.res[t].mispredict;
     end
   end
 
@@ -715,54 +781,73 @@ module dsc_rob
   end
 
   dsc_rob_map u_map (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .write    (map_write),
-      .thread   (group_thread_q),
-      .dst      (group_dst),
-      .tag      (group_tag),
-      .arch_map (arch_map),
-      .free_list(free_list)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write      (map_write),
+      .thread     (group_thread_q),
+      .dst        (group_dst),
+      .tag        (group_tag),
+      .arch_map   (arch_map),
+      .commit_head(walk.commit_head),
+      .free_list  (free_list)
   );
 
   // ===========================================================================
   // Flush
   // ===========================================================================
 
-  // A trap, a serializing commit and a mispredicted branch at the head flush
-  // the whole thread in the cycle they show on the trap or commit port
+  // A trap or a serializing commit flushes the whole thread in the cycle it
+  // shows on the trap or commit port, and wins over a partial flush of the
+  // thread due in that cycle
   pc_t flush_pc_d;
+  logic [NumThreads-1:0] full_take;
 
   always_comb begin
-    flush_pc_d = '0;
-    if (group_redirect) begin
-      flush_pc_d = event_mispredict ? redirect_q[sel_thread].target : event_next_pc;
+    flush_pc_d = group_redirect ? event_next_pc : '0;
+    for (int t = 0; t < NumThreads; t++) begin
+      full_take[t] = (group_trap || group_redirect) && (sel_thread == thread_t'(t));
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      flush_q    <= '0;
-      flush_pc_q <= '0;
+      flush_q     <= '0;
+      flush_all_q <= '0;
+      flush_age_q <= '0;
+      flush_pc_q  <= '0;
     end else begin
       for (int t = 0; t < NumThreads; t++) begin
-        flush_q[t] <= (group_trap || group_redirect) && (sel_thread == thread_t'(t));
-        if (sel_thread == thread_t'(t)) begin
-          flush_pc_q[t] <= flush_pc_d;
+        flush_q[t]     <= full_take[t] || cut_take[t];
+        flush_all_q[t] <= full_take[t];
+        if (full_take[t]) begin
+          flush_age_q[t] <= '0;
+          flush_pc_q[t]  <= flush_pc_d;
+        end else if (cut_take[t]) begin
+          flush_age_q[t] <= resolve.res[t].age + age_t'(1);
+          flush_pc_q[t]  <= resolve.res[t].target;
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NumThreads; t++) begin
+      if (cut_take[t]) begin
+        cut_id_q[t] <= resolve.res[t].rob_id;
       end
     end
   end
 
   // Every thread shows a full flush while the engine is in reset
   assign flush_valid      = flush_q | {NumThreads{!rst_n}};
-  assign flush_all        = flush_q | {NumThreads{!rst_n}};
-  assign flush_age        = '0;
+  assign flush_all        = flush_all_q | {NumThreads{!rst_n}};
+  assign flush_age        = rst_n ? flush_age_q : '0;
   assign flush_pc         = rst_n ? flush_pc_q : '0;
 
   assign flush.valid      = flush_valid;
   assign flush.all        = flush_all;
   assign flush.age        = flush_age;
+  assign flush.branch_id  = cut_id_q;
   assign flush.invalidate = invalidate_q && rst_n;
   assign flush.arch_map   = arch_map;
 
@@ -778,7 +863,7 @@ module dsc_rob
       oldest_valid_q <= '0;
     end else begin
       for (int t = 0; t < NumThreads; t++) begin
-        oldest_valid_q[t] <= thread_lane[t][0].valid && !flush_q[t];
+        oldest_valid_q[t] <= thread_lane[t][0].valid && !(flush_q[t] && flush_all_q[t]);
       end
     end
   end
@@ -795,11 +880,43 @@ module dsc_rob
   assign dispatch.head_age   = oldest_age_q;
 
   // ===========================================================================
-  // Walk port, not used while repair runs at the head
+  // Walk read-out
   // ===========================================================================
 
-  assign walk.lane_valid     = '0;
-  assign walk.lane           = '0;
-  assign walk.done           = 1'b0;
+  logic       [RobRows-1:0][RobCols-1:0] entry_unresolved;
+  map_write_t [RobRows-1:0][RobCols-1:0] entry_write;
+  ckpt_ref_t  [RobRows-1:0][RobCols-1:0] entry_ckpt;
+
+  always_comb begin
+    for (int r = 0; r < RobRows; r++) begin
+      for (int c = 0; c < RobCols; c++) begin
+        entry_unresolved[r][c] = state_q[r][c].needs_resolve && !state_q[r][c].resolved;
+        entry_write[r][c] = '{
+            valid: payload_q[r][c].dst_tag.valid,
+            areg: payload_q[r][c].dst.areg,
+            tag: payload_q[r][c].dst_tag.tag
+        };
+        entry_ckpt[r][c] = payload_q[r][c].ckpt;
+      end
+    end
+  end
+
+  dsc_rob_walk #(
+      .SlotWidth(SlotWidth),
+      .ListDepth(ListDepth)
+  ) u_walk (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .list_row        (list_row_q),
+      .list_head       (list_head_q),
+      .head_col        (head_col_q),
+      .row_slot        (row_slot_q),
+      .entry_valid     (entry_valid),
+      .entry_unresolved(entry_unresolved),
+      .entry_write     (entry_write),
+      .entry_ckpt      (entry_ckpt),
+      .flush           (flush_q),
+      .walk            (walk)
+  );
 
 endmodule

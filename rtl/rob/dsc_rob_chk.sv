@@ -35,7 +35,15 @@ module dsc_rob_chk
     input logic [NumThreads-1:0][RobRowWidth-1:0] rows_held,
     input logic [NumThreads-1:0][            7:0] uops_held,
     input logic [NumThreads-1:0]                  flush_valid,
-    input logic [NumThreads-1:0]                  flush_all
+    input logic [NumThreads-1:0]                  flush_all,
+    input logic [NumThreads-1:0]                  skip,
+
+    // Walk read-out
+    input logic                    walk_start,
+    input thread_t                 walk_thread,
+    input logic    [          8:0] walk_left,
+    input logic                    walk_done,
+    input logic    [WalkWidth-1:0] walk_lane_valid
 );
 
   default clocking cb @(posedge clk);
@@ -99,16 +107,63 @@ module dsc_rob_chk
     assert property (trap_valid && trap_thread == thread_t'(t) |-> flush_valid[t]);
 
     a_flush_empties :
-    assert property (flush_valid[t] |=> rows_held[t] == '0 && uops_held[t] == '0);
+    assert property (flush_valid[t] && flush_all[t] |=> rows_held[t] == '0 && uops_held[t] == '0);
 
-    // A thread strands at most a partly committed head row and a partly
-    // filled tail row
-    a_stranded :
-    assert property (({2'b00, rows_held[t]} << 2) - {2'b00, uops_held[t]} <= 10'd6);
+    // A partial flush keeps the branch, so the thread still holds a row
+    a_partial_keeps :
+    assert property (flush_valid[t] && !flush_all[t] |=> rows_held[t] != '0 || $past(sel_any));
+
+    // Rows hold the uops. Dead columns of cut rows add to the stranded
+    // entries until the head passes them
+    a_rows_cover_uops :
+    assert property ({2'b00, rows_held[t]} << 2 >= {2'b00, uops_held[t]});
+
+    a_skip_no_commit :
+    assert property (skip[t] |-> !(sel_any && sel_thread == thread_t'(t)));
+
+    c_partial :
+    cover property (flush_valid[t] && !flush_all[t]);
+
+    c_skip :
+    cover property (skip[t]);
   end
 
-  a_flush_all :
-  assert property ((flush_valid & ~flush_all) == '0);
+  // ===========================================================================
+  // Walk
+  // ===========================================================================
+
+  // A walk of n entries gives its last group ceil(n/6) cycles after its start
+  // while commit stays paused. A new start or a lost pause ends it earlier.
+  logic [5:0] walk_budget;
+  logic       walk_counting;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_counting <= 1'b0;
+      walk_budget   <= '0;
+    end else if (walk_start) begin
+      walk_counting <= 1'b1;
+      walk_budget   <= 6'((walk_left + 9'(WalkWidth - 1)) / 9'(WalkWidth));
+    end else if (walk_counting) begin
+      walk_budget <= walk_budget - 6'd1;
+      if (walk_done || !pause[walk_thread]) begin
+        walk_counting <= 1'b0;
+      end
+    end
+  end
+
+  a_walk_bound :
+  assert property (walk_counting && pause[walk_thread] && !walk_start |->
+                   (walk_budget != 6'd1) || walk_done);
+
+  a_walk_in_bound :
+  assert property (walk_counting && walk_done |-> walk_budget == 6'd1);
+
+  a_walk_lanes :
+  assert property (walk_lane_valid != '0 |-> walk_counting);
+
+  a_walk_paused :
+  assert property (walk_counting && pause[walk_thread] |-> !(sel_any && sel_thread == walk_thread));
 
   a_rows_bound :
   assert property (rows_held[0] + rows_held[1] <= RobRowWidth'(RobRows));
@@ -116,29 +171,35 @@ module dsc_rob_chk
 endmodule
 
 bind dsc_rob dsc_rob_chk u_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .disp_thread (dispatch.thread),
-    .write_ok    (write_ok),
-    .disp_entry  (dispatch.entry),
-    .append_ok   (append_ok),
-    .new_row     (dispatch.new_row),
-    .row_alloc   (row_alloc_q),
-    .row_owner   (row_owner_q),
-    .stage_ok    (stage_ok),
-    .stage_id    (stage_rob_id),
-    .entry_valid (entry_valid),
-    .entry_done  (entry_done),
-    .ready       (ready),
-    .pause       (walk.pause),
-    .sel_any     (sel_any),
-    .sel_thread  (sel_thread),
-    .commit_rows (commit_rows),
-    .commit_valid(commit_valid),
-    .trap_valid  (trap_valid),
-    .trap_thread (trap.thread),
-    .rows_held   (dispatch.rows_held),
-    .uops_held   (dispatch.uops_held),
-    .flush_valid (flush_valid),
-    .flush_all   (flush_all)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .disp_thread    (dispatch.thread),
+    .write_ok       (write_ok),
+    .disp_entry     (dispatch.entry),
+    .append_ok      (append_ok),
+    .new_row        (dispatch.new_row),
+    .row_alloc      (row_alloc_q),
+    .row_owner      (row_owner_q),
+    .stage_ok       (stage_ok),
+    .stage_id       (stage_rob_id),
+    .entry_valid    (entry_valid),
+    .entry_done     (entry_done),
+    .ready          (ready),
+    .pause          (walk.pause),
+    .sel_any        (sel_any),
+    .sel_thread     (sel_thread),
+    .commit_rows    (commit_rows),
+    .commit_valid   (commit_valid),
+    .trap_valid     (trap_valid),
+    .trap_thread    (trap.thread),
+    .rows_held      (dispatch.rows_held),
+    .uops_held      (dispatch.uops_held),
+    .flush_valid    (flush_valid),
+    .flush_all      (flush_all),
+    .skip           (skip),
+    .walk_start     (walk.start),
+    .walk_thread    (u_walk.thread),
+    .walk_left      (u_walk.left),
+    .walk_done      (walk.done),
+    .walk_lane_valid(walk.lane_valid)
 );

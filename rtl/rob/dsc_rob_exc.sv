@@ -21,6 +21,11 @@ module dsc_rob_exc
     input logic [NumThreads-1:0][SlotWidth-1:0] list_head,
     input logic [NumThreads-1:0]                flush,
 
+    // Partial flush after the entry at cut_slot, cut_col
+    input logic [NumThreads-1:0]                  cut,
+    input logic [NumThreads-1:0][  SlotWidth-1:0] cut_slot,
+    input logic [NumThreads-1:0][RobColWidth-1:0] cut_col,
+
     // Cause and value of the oldest exception recorded so far
     output cause_t [NumThreads-1:0]                cause,
     output logic   [NumThreads-1:0][XlenWidth-1:0] tval
@@ -42,6 +47,7 @@ module dsc_rob_exc
   record_t [NumThreads-1:0] record_q;
   logic    [NumThreads-1:0] record_valid_d;
   record_t [NumThreads-1:0] record_d;
+  logic    [NumThreads-1:0] record_cut;
 
   // ===========================================================================
   // Selection
@@ -91,7 +97,10 @@ module dsc_rob_exc
       end
 
       record_valid_d[t] = cand_valid[Levels][0];
-      record_d[t]       = cand[Levels][0];
+      record_d[t] = cand[Levels][0];
+
+      // The oldest record lies after the branch only when every one does
+      record_cut[t] = cut[t] && (cand_key[Levels][0] > {cut_slot[t] - list_head[t], cut_col[t]});
     end
   end
 
@@ -103,7 +112,7 @@ module dsc_rob_exc
     if (!rst_n) begin
       record_valid_q <= '0;
     end else begin
-      record_valid_q <= record_valid_d & ~flush;
+      record_valid_q <= record_valid_d & ~flush & ~record_cut;
     end
   end
 

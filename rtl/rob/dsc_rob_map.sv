@@ -16,6 +16,9 @@ module dsc_rob_map
 
     output map_t [NumThreads-1:0] arch_map,
 
+    // Commit heads of the free lists after this group, where a walk starts
+    output heads_t [NumThreads-1:0] commit_head,
+
     dsc_release_if.rob free_list
 );
 
@@ -109,5 +112,43 @@ module dsc_rob_map
 
   assign free_list.valid  = |write;
   assign free_list.thread = thread;
+
+  // ===========================================================================
+  // Commit heads
+  // ===========================================================================
+
+  // Each list's commit head advances by the group's allocations of its class
+  localparam int IntPtrWidth = $clog2(IntPregsPerThr);
+  localparam int FpPtrWidth = $clog2(FpPregsPerThr);
+
+  heads_t [NumThreads-1:0] head_q;
+  heads_t [NumThreads-1:0] head_d;
+
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      logic [FpPtrWidth:0] fp_sum;
+      logic [2:0] int_step;
+      logic [2:0] fp_step;
+      int_step = (thread == thread_t'(t)) ? free_list.int_commits : '0;
+      fp_step = (thread == thread_t'(t)) ? free_list.fp_commits : '0;
+      head_d[t].int_ptr = 8'(IntPtrWidth'(head_q[t].int_ptr[IntPtrWidth-1:0]
+          + IntPtrWidth'(int_step)));
+      fp_sum = {1'b0, head_q[t].fp_ptr[FpPtrWidth-1:0]} + (FpPtrWidth + 1)'(fp_step);
+      if (fp_sum >= (FpPtrWidth + 1)'(FpPregsPerThr)) begin
+        fp_sum = fp_sum - (FpPtrWidth + 1)'(FpPregsPerThr);
+      end
+      head_d[t].fp_ptr = 8'(fp_sum);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_q <= '0;
+    end else begin
+      head_q <= head_d;
+    end
+  end
+
+  assign commit_head = head_d;
 
 endmodule

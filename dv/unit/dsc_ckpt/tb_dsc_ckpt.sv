@@ -36,9 +36,6 @@ module tb_dsc_ckpt;
       .events (events)
   );
 
-  assign walk.lane_valid = '0;
-  assign walk.lane       = '0;
-  assign walk.done       = 1'b0;
 
   // Free entries per thread as the unit holds them
   logic [NumThreads-1:0][4:0] free_count;
@@ -207,6 +204,18 @@ module tb_dsc_ckpt;
     ptag_t slot_tag[TraceSlots];
     bit [TraceExits-1:0] slot_last_writer[TraceSlots];
     int exit_slot[TraceExits];
+    age_t age_first;
+  endclass
+
+  // Renamed uop as the reorder buffer holds it
+  class rob_entry;
+    age_t age;
+    rob_id_t id;
+    map_write_t write;
+    bit covered;
+    ckpt_ref_t ref_;
+    bit resolved;
+    bit mispredict;
   endclass
 
   // Outstanding branch with the checkpoint it names
@@ -214,6 +223,7 @@ module tb_dsc_ckpt;
     bit mispredict;
     ckpt_ref_t ref_;
     ckpt_obj obj;
+    rob_entry entry;
   endclass
 
   ckpt_obj live[NumThreads][$];
@@ -226,13 +236,69 @@ module tb_dsc_ckpt;
   bit repair_second[NumThreads];
   ckpt_obj repair_obj[NumThreads];
   int repair_exit[NumThreads];
+  age_t repair_age[NumThreads];
+
+  // Walk: second cycle, waiting for the port, and the port
+  bit walk_second[NumThreads];
+  bit walk_waiting[NumThreads];
+  res_item walk_branch[NumThreads];
+  bit port_active;
+  int port_thread;
+  int port_served;
+  heads_t port_head;
+
+  // Reorder buffer model: uops in program order, commit heads, arch maps
+  rob_entry rob_list[NumThreads][$];
+  age_t next_age[NumThreads];
+  int next_id[NumThreads];
+  heads_t commit_heads[NumThreads];
+  map_t arch[NumThreads];
+
+  // Walk read-out as the reorder buffer gives it, one cycle after the read
+  bit rd_active;
+  int rd_thread;
+  int rd_index;
+  int rd_left;
+  bit lane_valid_next[WalkWidth];
+  map_write_t lane_next[WalkWidth];
+  bit done_next;
+  logic [CkptsPerThread-1:0] keep_next;
 
   function automatic void model_reset();
     for (int t = 0; t < NumThreads; t++) begin
       model_flush(t);
       work[t].delete();
       line_parity[t] = 1'b0;
+      commit_heads[t].int_ptr = 8'(rnd_range(0, IntPregsPerThr - 1));
+      commit_heads[t].fp_ptr = 8'(rnd_range(0, FpPregsPerThr - 1));
+      arch[t] = {NumArchRegs{9'(rnd())}};
     end
+    port_active = 1'b0;
+    port_served = 0;
+    rd_active   = 1'b0;
+    done_next   = 1'b0;
+    keep_next   = '0;
+    foreach (lane_valid_next[i]) lane_valid_next[i] = 1'b0;
+  endfunction
+
+  // Squash every uop younger than age, as a partial flush does
+  function automatic void model_cut(int t, age_t age);
+    // Dispatch hands the squashed ages out again, so that the ages in flight
+    // stay within the compare window
+    next_age[t] = age + age_t'(1);
+    foreach (rob_list[t][i]) begin
+      if (rob_list[t][i].age == age) next_id[t] = (int'(rob_list[t][i].id) + 1) % 256;
+    end
+    while (rob_list[t].size() != 0 && age_younger(
+        rob_list[t][rob_list[t].size()-1].age, age
+    )) begin
+      void'(rob_list[t].pop_back());
+    end
+    for (int i = res_pool[t].size() - 1; i >= 0; i--) begin
+      if (age_younger(res_pool[t][i].entry.age, age)) res_pool[t].delete(i);
+    end
+    line_ref[t][0] = null;
+    line_ref[t][1] = null;
   endfunction
 
   function automatic void model_flush(int t);
@@ -246,6 +312,9 @@ module tb_dsc_ckpt;
     work[t].delete();
     repair_second[t] = 1'b0;
     repair_obj[t] = null;
+    walk_second[t] = 1'b0;
+    walk_waiting[t] = 1'b0;
+    rob_list[t].delete();
   endfunction
 
   function automatic int position(int t, ckpt_obj obj);
@@ -301,6 +370,8 @@ module tb_dsc_ckpt;
   int idle_percent = 15;
   int resolve_percent = 40;
   int mispredict_percent = 0;
+  int walk_percent = 0;
+  int commit_percent = 50;
   int flush_per_mille = 0;
   bit thread_enable[NumThreads] = '{1'b1, 1'b1};
   bit finish_lines = 1'b0;
@@ -316,6 +387,12 @@ module tb_dsc_ckpt;
   longint resolved = 0;
   longint out_of_order = 0;
   longint repairs = 0;
+  longint walks = 0;
+  longint walk_groups = 0;
+  longint walk_queued = 0;
+  longint restarts = 0;
+  bit partial_now[NumThreads];
+  age_t partial_age[NumThreads];
 
   function automatic void drive_idle();
     bundle.valid    = 1'b0;
@@ -340,6 +417,72 @@ module tb_dsc_ckpt;
     flush.arch_map   = '0;
   endfunction
 
+  // Commit of a thread that is not paused, up to six uops, never past an
+  // unresolved branch and stopping after a mispredicted one
+  function automatic void rob_commit();
+    for (int t = 0; t < NumThreads; t++) begin
+      if (!walk.pause[t] && chance(commit_percent)) begin
+        int n = rnd_range(1, CommitWidth);
+        while (n > 0 && rob_list[t].size() != 0) begin
+          rob_entry e = rob_list[t][0];
+          if (e.covered && !e.resolved) break;
+          void'(rob_list[t].pop_front());
+          n--;
+          if (e.write.valid) begin
+            if (e.write.areg.fp) begin
+              commit_heads[t].fp_ptr = advance(commit_heads[t].fp_ptr, 1, FpPregsPerThr);
+            end else begin
+              commit_heads[t].int_ptr = advance(commit_heads[t].int_ptr, 1, IntPregsPerThr);
+            end
+            arch[t][map_index(e.write.areg)] = e.write.tag;
+          end
+          if (e.mispredict) break;
+        end
+      end
+      walk.commit_head[t] = commit_heads[t];
+      flush.arch_map[t]   = arch[t];
+    end
+  endfunction
+
+  // Walk read-out: lanes read in one cycle are shown in the next
+  function automatic void rob_walk_read();
+    bit go;
+    for (int i = 0; i < WalkWidth; i++) begin
+      walk.lane_valid[i] = lane_valid_next[i];
+      walk.lane[i] = lane_next[i];
+    end
+    walk.done = done_next;
+    walk.keep = keep_next;
+    if (walk.start) begin
+      int index = -1;
+      rd_thread = int'(walk.thread);
+      foreach (rob_list[rd_thread][i]) begin
+        if (rob_list[rd_thread][i].id == walk.last && index < 0) index = i;
+      end
+      if (index < 0) fail($sformatf("cycle %0d: walk of a branch not held", cycle));
+      rd_index = 0;
+      rd_left = index + 1;
+      go = index >= 0;
+    end else begin
+      go = rd_active && walk.pause[rd_thread] && !flush.valid[rd_thread];
+    end
+    keep_next = '0;
+    for (int i = 0; i < WalkWidth; i++) begin
+      lane_valid_next[i] = 1'b0;
+      lane_next[i] = '0;
+      if (go && i < rd_left) begin
+        rob_entry e = rob_list[rd_thread][rd_index+i];
+        lane_valid_next[i] = 1'b1;
+        lane_next[i] = e.write;
+        if (e.covered && e.ref_.valid && !e.resolved) keep_next[e.ref_.id] = 1'b1;
+      end
+    end
+    done_next = go && rd_left <= WalkWidth;
+    rd_active = go && !done_next;
+    rd_index += WalkWidth;
+    rd_left -= WalkWidth;
+  endfunction
+
   function automatic void cycle_inputs();
     drive_idle();
     lane_count = 0;
@@ -356,21 +499,37 @@ module tb_dsc_ckpt;
       return;
     end
 
-    // Full flush at random
+    // Partial flush in cycle 1 of a repair or walk, as the reorder buffer
+    // gives it; a full flush at random wins
     for (int t = 0; t < NumThreads; t++) begin
+      partial_now[t] = repair_second[t] || walk_second[t];
+      partial_age[t] = '0;
+      if (partial_now[t]) begin
+        partial_age[t] = (repair_second[t] ? repair_age[t] : walk_branch[t].entry.age) + age_t'(1);
+        flush.valid[t] = 1'b1;
+        flush.age[t]   = partial_age[t];
+      end
       if (int'(rnd() % 1000) < flush_per_mille) begin
         flush_thread[t] = 1'b1;
+        partial_now[t]  = 1'b0;
         flush.valid[t]  = 1'b1;
         flush.all[t]    = 1'b1;
       end
     end
+
+    rob_commit();
+    rob_walk_read();
 
     // One bundle across at most one line boundary
     bundle_thread = rnd_range(0, NumThreads - 1);
     if (work[bundle_thread].size() == 0) begin
       bundle_thread = 1 - bundle_thread;
     end
-    if ((after_reset || !chance(idle_percent)) && work[bundle_thread].size() > 0) begin
+    // The reorder buffer holds at most RobEntries uops of a thread
+    if ((after_reset || !chance(
+            idle_percent
+        )) && work[bundle_thread].size() > 0 &&
+            rob_list[bundle_thread].size() <= RobEntries - BundleWidth) begin
       work_item item;
       bit crossed;
       int index;
@@ -432,8 +591,8 @@ module tb_dsc_ckpt;
         resolve.valid[t]          = 1'b1;
         resolve.res[t].ckpt       = res_sent[t].ref_;
         resolve.res[t].mispredict = res_sent[t].mispredict;
-        resolve.res[t].rob_id     = rob_id_t'(rnd());
-        resolve.res[t].age        = age_t'(rnd());
+        resolve.res[t].rob_id     = res_sent[t].entry.id;
+        resolve.res[t].age        = res_sent[t].entry.age;
       end
     end
   endfunction
@@ -444,7 +603,14 @@ module tb_dsc_ckpt;
     ckpt_obj releasing[NumThreads][$];
     ckpt_obj resolving[NumThreads];
     bit repair_start[NumThreads];
+    bit walk_request[NumThreads];
+    bit kill[NumThreads];
     bit hold[NumThreads];
+    bit pause[NumThreads];
+    bit start;
+    int pick;
+    rob_entry lane_entry[BundleWidth];
+    age_t group_age;
 
     // Checkpoints that nothing holds are freed at this edge
     for (int th = 0; th < NumThreads; th++) begin
@@ -456,21 +622,59 @@ module tb_dsc_ckpt;
     end
 
     // A resolution acts on the checkpoint its id named as the cycle began,
-    // unless a repair in its second cycle squashes the branch
+    // unless this cycle's flush squashes the branch. A mispredict without a
+    // held checkpoint starts a walk.
     for (int th = 0; th < NumThreads; th++) begin
+      bit taken_now;
       resolving[th] = null;
-      if (res_valid[th] && !flush_thread[th]) begin
+      taken_now = res_valid[th] && !flush_thread[th] &&
+          !(partial_now[th] && !age_younger(partial_age[th], res_sent[th].entry.age));
+      if (taken_now && res_sent[th].ref_.valid) begin
         resolving[th] = by_id[th][res_sent[th].ref_.id];
-        if (squashed_by_repair(th, resolving[th], int'(res_sent[th].ref_.exit))) begin
-          resolving[th] = null;
-        end
+        if (resolving[th] != res_sent[th].obj) fail("resolution of a checkpoint no longer held");
+      end
+      if (res_valid[th] && !taken_now && !squashed_by_repair(
+              th, res_sent[th].obj, int'(res_sent[th].ref_.exit)
+          ) && !flush_thread[th] && repair_second[th] && res_sent[th].obj != null) begin
+        fail("resolution squashed by age but not by checkpoint order");
       end
       repair_start[th] = resolving[th] != null && res_sent[th].mispredict;
-      hold[th] = repair_start[th] || repair_second[th];
+      walk_request[th] = taken_now && resolving[th] == null && res_sent[th].mispredict;
+      if (taken_now) begin
+        res_sent[th].entry.resolved   = 1'b1;
+        res_sent[th].entry.mispredict = res_sent[th].mispredict;
+        if (res_sent[th].mispredict && (walk_waiting[th] || walk_second[th] ||
+                                        (port_active && port_thread == th)))
+          restarts++;
+      end
+      kill[th]  = repair_start[th] || walk_request[th] || flush_thread[th];
+      pause[th] = walk_waiting[th] || (port_active && port_thread == th);
+      hold[th]  = repair_start[th] || repair_second[th] || walk_request[th] || pause[th];
       if (ckpt.hold[th] != hold[th]) begin
         fail($sformatf(
              "cycle %0d thread %0d: hold %0d, model %0d", cycle, th, ckpt.hold[th], hold[th]));
       end
+      if (walk.pause[th] != pause[th]) begin
+        fail($sformatf(
+             "cycle %0d thread %0d: pause %0d, model %0d", cycle, th, walk.pause[th], pause[th]));
+      end
+    end
+
+    // The port: a waiting thread starts when no walk runs, alternating
+    start = !port_active && (walk_waiting[0] || walk_waiting[1]);
+    pick  = (walk_waiting[0] && walk_waiting[1]) ? 1 - port_served : int'(walk_waiting[1]);
+    if (walk.start != start) begin
+      fail($sformatf("cycle %0d: walk start %0d, model %0d", cycle, walk.start, start));
+    end else if (start && (int'(walk.thread) != pick || walk.last != walk_branch[pick].entry.id)) begin
+      fail($sformatf("cycle %0d: walk of thread %0d, model %0d", cycle, walk.thread, pick));
+    end
+    for (int th = 0; th < NumThreads; th++) begin
+      if (walk_waiting[th] && port_active && port_thread != th) walk_queued++;
+    end
+    if (ckpt.walk != port_active) begin
+      fail($sformatf("cycle %0d: walk writes %0d, model %0d", cycle, ckpt.walk, port_active));
+    end else if (port_active) begin
+      check_walk_writes();
     end
 
     t = bundle_thread;
@@ -487,6 +691,25 @@ module tb_dsc_ckpt;
               bundle.lane[l].trace_end, bundle.lane[l].exit_valid, bundle.lane[l].exit,
               ckpt.lane_ckpt[l].valid, ckpt.lane_ckpt[l].id);
         end
+      end
+      // Each uop taken gets its age and its reorder buffer entry
+      group_age = next_age[t];
+      for (int l = 0; l < lane_count; l++) begin
+        rob_entry e = new();
+        e.age = next_age[t];
+        e.id = rob_id_t'(next_id[t]);
+        next_age[t] = next_age[t] + age_t'(1);
+        next_id[t] = (next_id[t] + 1) % 256;
+        e.write = '{
+            valid: ckpt.new_tag[l].valid,
+            areg: bundle.lane[l].uop.dst.areg,
+            tag: ckpt.new_tag[l].tag
+        };
+        e.covered = (bundle.lane[l].uop.fu inside {FuBr, FuJalr}) &&
+            (!bundle.trace || bundle.lane[l].exit_valid);
+        e.ref_ = ckpt.lane_ckpt[l];
+        lane_entry[l] = e;
+        rob_list[t].push_back(e);
       end
       for (int l = 0; l < lane_count; l++) begin
         bundle_lane_t lane;
@@ -508,6 +731,7 @@ module tb_dsc_ckpt;
             obj.pending = '0;
             obj.trace   = bundle.trace;
             obj.snap    = ckpt.snap[bundle.trace ? starts : 0];
+            obj.age_first = bundle.trace ? lane_entry[l].age : group_age;
             ints = 0;
             fps  = 0;
             last = bundle.trace ? l : lane_count;
@@ -586,6 +810,16 @@ module tb_dsc_ckpt;
             item.mispredict = chance(mispredict_percent);
             item.ref_ = seen;
             item.obj = obj;
+            item.entry = lane_entry[l];
+            res_pool[t].push_back(item);
+          end else begin
+            // No checkpoint: a mispredict of this branch is walked
+            res_item item;
+            item = new();
+            item.mispredict = chance(walk_percent);
+            item.ref_ = seen;
+            item.obj = null;
+            item.entry = lane_entry[l];
             res_pool[t].push_back(item);
           end
         end else if (ckpt.lane_ckpt[l].valid) begin
@@ -625,6 +859,9 @@ module tb_dsc_ckpt;
                    resolving[th] == null ? " ignored" : "");
         end
       end
+      if (resolving[th] != null && !res_sent[th].mispredict && !res_sent[th].ref_.valid) begin
+        fail("model: correct resolution without a checkpoint");
+      end
       if (resolving[th] != null) begin
         int exit;
         exit = int'(res_sent[th].ref_.exit);
@@ -639,8 +876,12 @@ module tb_dsc_ckpt;
     end
 
     for (int th = 0; th < NumThreads; th++) begin
-      // Second repair cycle: merged map and heads, younger checkpoints freed
-      if (ckpt.restore[th] != repair_second[th] || heads.restore[th] != repair_second[th]) begin
+      // Second repair cycle: merged map and heads, younger checkpoints freed.
+      // A walk loads the architectural map and commit heads, then advances
+      // the heads over the entries it reads.
+      if (ckpt.restore[th] != (repair_second[th] || walk_second[th]) ||
+          heads.restore[th] != (repair_second[th] || walk_second[th] ||
+                                (port_active && port_thread == th))) begin
         fail($sformatf(
              "cycle %0d thread %0d: restore %0d/%0d, model %0d",
              cycle,
@@ -650,8 +891,16 @@ module tb_dsc_ckpt;
              repair_second[th]
              ));
       end
+      if (walk_second[th]) begin
+        if (ckpt.restore_map[th] != flush.arch_map[th]) fail("walk: map not from the arch map");
+        if (heads.restore_head[th] != walk.commit_head[th])
+          fail("walk: heads not the commit heads");
+        model_cut(th, walk_branch[th].entry.age);
+        walks++;
+      end
       if (repair_second[th]) begin
         check_restore(th, repair_obj[th], repair_exit[th]);
+        model_cut(th, repair_age[th]);
         for (int i = live[th].size() - 1; i >= 0; i--) begin
           if (position(th, live[th][i]) > position(th, repair_obj[th])) begin
             release_obj(th, live[th][i]);
@@ -678,14 +927,99 @@ module tb_dsc_ckpt;
         end
       end
       repair_second[th] = repair_start[th];
+      walk_second[th]   = walk_request[th];
       if (repair_start[th]) begin
-        repair_obj[th]  = resolving[th];
-        repair_exit[th] = int'(res_sent[th].ref_.exit);
+        repair_obj[th]   = resolving[th];
+        repair_exit[th]  = int'(res_sent[th].ref_.exit);
+        repair_age[th]   = res_sent[th].entry.age;
+        walk_waiting[th] = 1'b0;
         work[th].delete();
       end
+      if (walk_request[th]) begin
+        walk_branch[th] = res_sent[th];
+        work[th].delete();
+      end
+    end
+
+    // Port update; the walk's end frees every checkpoint taken after the branch
+    if (start) begin
+      port_active = !kill[pick];
+      port_thread = pick;
+      port_served = pick;
+      port_head = walk.commit_head[pick];
+      walk_waiting[pick] = 1'b0;
+    end else if (port_active) begin
+      walk_groups++;
+      if (walk.done && !kill[port_thread] && $test$plusargs("walktrace")) begin
+        $display("cycle %0d walk end t%0d b age %0d keep %h", cycle, port_thread,
+                 walk_branch[port_thread].entry.age, dut.walk_keep);
+        foreach (live[port_thread][i])
+        $display(
+            "   live id %0d age %0d open %0d pending %b",
+            live[port_thread][i].id,
+            live[port_thread][i].age_first,
+            live[port_thread][i].open,
+            live[port_thread][i].pending
+        );
+        foreach (rob_list[port_thread][i])
+        if (rob_list[port_thread][i].covered)
+          $display(
+              "   rob age %0d ref %0d/%0d resolved %0d",
+              rob_list[port_thread][i].age,
+              rob_list[port_thread][i].ref_.valid,
+              rob_list[port_thread][i].ref_.id,
+              rob_list[port_thread][i].resolved
+          );
+      end
+      if (walk.done && !kill[port_thread]) begin
+        for (int i = live[port_thread].size() - 1; i >= 0; i--) begin
+          if (age_younger(live[port_thread][i].age_first, walk_branch[port_thread].entry.age)) begin
+            release_obj(port_thread, live[port_thread][i]);
+          end
+        end
+      end
+      if (walk.done || kill[port_thread]) port_active = 1'b0;
+      port_head = walk_heads_after(port_head);
+    end
+    for (int th = 0; th < NumThreads; th++) begin
+      if (walk_request[th]) walk_waiting[th] = 1'b1;
       if (flush_thread[th]) begin
         model_flush(th);
       end
+    end
+  endfunction
+
+  // Heads after the writes shown on the walk port this cycle
+  function automatic heads_t walk_heads_after(heads_t from);
+    heads_t h = from;
+    for (int i = 0; i < WalkWidth; i++) begin
+      if (walk.lane_valid[i] && walk.lane[i].valid) begin
+        if (walk.lane[i].areg.fp) h.fp_ptr = advance(h.fp_ptr, 1, FpPregsPerThr);
+        else h.int_ptr = advance(h.int_ptr, 1, IntPregsPerThr);
+      end
+    end
+    return h;
+  endfunction
+
+  function automatic void check_walk_writes();
+    for (int i = 0; i < WalkWidth; i++) begin
+      bit want = walk.lane_valid[i] && walk.lane[i].valid;
+      if (ckpt.walk_write[i].valid != want ||
+          (want && (ckpt.walk_write[i].areg != walk.lane[i].areg ||
+                    ckpt.walk_write[i].tag != walk.lane[i].tag))) begin
+        fail($sformatf("cycle %0d: walk write %0d differs", cycle, i));
+      end
+    end
+    if (int'(ckpt.walk_thread) != port_thread) fail("walk thread");
+    if (heads.restore_head[port_thread] != walk_heads_after(port_head)) begin
+      fail($sformatf(
+           "cycle %0d: walk heads %0h, model %0h",
+           cycle,
+           heads.restore_head[port_thread],
+           walk_heads_after(
+               port_head
+           )
+           ));
     end
   endfunction
 
@@ -786,7 +1120,8 @@ module tb_dsc_ckpt;
     thread_enable = '{1'b0, 1'b0};
     resolve_percent = 60;
     guard = 0;
-    while ((work[0].size() + work[1].size() + res_pool[0].size() + res_pool[1].size()) != 0) begin
+    while ((work[0].size() + work[1].size() + res_pool[0].size() + res_pool[1].size()) != 0
+           || port_active || walk_waiting[0] || walk_waiting[1] || walk_second[0] || walk_second[1]) begin
       @(posedge clk);
       guard++;
       if (guard > 5000) begin
@@ -872,6 +1207,30 @@ module tb_dsc_ckpt;
     drained = 1'b0;
     thread_enable = '{1'b1, 1'b1};
 
+    // Checkpoints exhausted: mispredicts repaired or walked, both threads
+    resolve_percent = 15;
+    branch_percent = 40;
+    mispredict_percent = 8;
+    walk_percent = 30;
+    flush_per_mille = 2;
+    repeat (2000) @(posedge clk);
+
+    // Long walks, so that both threads meet on the walk port
+    commit_percent = 5;
+    walk_percent   = 50;
+    repeat (2000) @(posedge clk);
+    commit_percent = 50;
+    resolve_percent = 40;
+    branch_percent = 20;
+    mispredict_percent = 0;
+    walk_percent = 0;
+    flush_per_mille = 0;
+    drain();
+    drained = 1'b1;
+    repeat (5) @(posedge clk);
+    drained = 1'b0;
+    thread_enable = '{1'b1, 1'b1};
+
     // Reset in mid-traffic
     resolve_percent = 10;
     repeat (500) @(posedge clk);
@@ -884,18 +1243,23 @@ module tb_dsc_ckpt;
     drained = 1'b0;
     thread_enable = '{1'b1, 1'b1};
 
-    if (refused == 0 || out_of_order < 100 || repairs < 50) begin
+    if (refused == 0 || out_of_order < 100 || repairs < 50 || walks < 30 || walk_queued < 1
+        || restarts < 5) begin
       fail($sformatf(
-           "coverage short: %0d refused, %0d out of order, %0d repairs",
+           "coverage short: %0d refused, %0d out of order, %0d repairs, %0d walks, %0d queued, %0d restarts",
            refused,
            out_of_order,
-           repairs
+           repairs,
+           walks,
+           walk_queued,
+           restarts
            ));
     end
     if (errors == 0) begin
       $display(
-          "PASS %s (seed %0d, %0d taken, %0d refused, %0d resolved, %0d out of order, %0d repairs)",
-          test_name, seed, taken, refused, resolved, out_of_order, repairs);
+          "PASS %s (seed %0d, %0d taken, %0d refused, %0d resolved, %0d out of order, %0d repairs, %0d walks, %0d walk cycles, %0d queued, %0d restarts)",
+          test_name, seed, taken, refused, resolved, out_of_order, repairs, walks, walk_groups,
+          walk_queued, restarts);
       $finish;
     end else begin
       $fatal(1, "%0d errors", errors);

@@ -92,6 +92,7 @@ module tb_dsc_rob;
     bit                        mp_plan;
     pc_t                       target;
     poison_t                   poison;
+    ckpt_ref_t                 ckpt;
   endclass
 
   typedef struct {
@@ -111,10 +112,19 @@ module tb_dsc_rob;
   } exp_release_t;
 
   typedef struct {
-    thread_t thread;
-    age_t    age;
-    pc_t     pc;
+    bit   all;
+    age_t age;
+    pc_t  pc;
+    Uop   branch;
   } exp_flush_t;
+
+  // Walk groups expected on the walk port, read in the previous cycle
+  typedef struct {
+    thread_t thread;
+    Uop      lane[WalkWidth];
+    rob_id_t id[WalkWidth];
+    bit      done;
+  } exp_walk_t;
 
   longint               cyc = 0;
   int                   reset_cycles;
@@ -139,7 +149,17 @@ module tb_dsc_rob;
   exp_commit_t exp_commit[longint];
   trap_t exp_trap[longint];
   exp_release_t exp_release[longint];
-  exp_flush_t exp_flush[longint];
+  exp_flush_t exp_flush[NumThreads][longint];
+  exp_walk_t exp_walk[longint];
+  int col_head[NumThreads];
+  heads_t commit_heads[NumThreads];
+
+  // Walk driven as the checkpoint unit would: start and last, pause until done
+  bit walk_busy;
+  int walk_thread;
+  bit walk_start_now;
+  Uop walk_branch;
+  longint walk_done_cycle;
   logic [RobRows-1:0] exp_row_release[longint];
   bit exp_invalidate[longint];
   logic [NumThreads-1:0] exp_oldest_valid[longint];
@@ -154,6 +174,13 @@ module tb_dsc_rob;
   bit seen_serial_flush;
   bit seen_serial_rvc;
   bit seen_mispredict_flush;
+  int seen_partial;
+  int seen_skip;
+  int seen_walks;
+  int seen_walk_groups;
+  int seen_walk_restart;
+  int seen_walk_other_commit;
+  int seen_older_in_flush;
   bit seen_invalidate;
   int seen_first_dispatch;
   longint commits_total;
@@ -170,6 +197,9 @@ module tb_dsc_rob;
   int knob_cancel;  // percent of cycles with a cancel mask
   int knob_pause;  // percent of cycles with walk pause
   int knob_stray;  // percent: completions for squashed uops in the flush cycle
+  int knob_walk;  // percent of mispredicts recovered by a walk
+  int knob_resolve;  // percent chance a due resolution is presented
+  int knob_refill;  // percent of partial flushes after which dispatch refills the cut row
   int cap_rows[NumThreads];
   bit knob_enable[NumThreads];
   int knob_min_lat;
@@ -222,6 +252,9 @@ module tb_dsc_rob;
       queue_q[t].delete();
       rows_q[t].delete();
       tail_col[t] = RobCols;
+      col_head[t] = 0;
+      commit_heads[t] = '0;
+      exp_flush[t].delete();
       arch[t] = reset_map(t);
       arch_expected[t] = reset_map(t);
       pending[t] = 1'b0;
@@ -231,8 +264,10 @@ module tb_dsc_rob;
     exp_commit.delete();
     exp_trap.delete();
     exp_release.delete();
-    exp_flush.delete();
     exp_row_release.delete();
+    exp_walk.delete();
+    walk_busy = 1'b0;
+    walk_start_now = 1'b0;
     exp_invalidate.delete();
     exp_oldest_valid.delete();
     exp_oldest_age.delete();
@@ -314,15 +349,44 @@ module tb_dsc_rob;
 
     // Flush
     for (int t = 0; t < NumThreads; t++) begin
-      bit want = exp_flush.exists(cyc) && exp_flush[cyc].thread == t;
-      if (flush_valid[t] !== want || flush_all[t] !== want)
-        fail($sformatf("flush of thread %0d", t));
+      bit want = exp_flush[t].exists(cyc);
+      bit want_all = want && exp_flush[t][cyc].all;
+      if (flush_valid[t] !== want || flush_all[t] !== want_all)
+        fail($sformatf(
+             "flush of thread %0d: %b/%b, expected %b/%b",
+             t,
+             flush_valid[t],
+             flush_all[t],
+             want,
+             want_all
+             ));
       if (flush_bus.valid[t] !== flush_valid[t]) fail("flush_if differs");
       if (want) begin
-        if (flush_age[t] !== exp_flush[cyc].age) fail("flush age");
-        if (flush_pc[t] !== exp_flush[cyc].pc)
-          fail($sformatf("flush pc %h, expected %h", flush_pc[t], exp_flush[cyc].pc));
+        if (flush_age[t] !== exp_flush[t][cyc].age) fail("flush age");
+        if (flush_pc[t] !== exp_flush[t][cyc].pc)
+          fail($sformatf("flush pc %h, expected %h", flush_pc[t], exp_flush[t][cyc].pc));
+        if (!want_all && flush_bus.branch_id[t] !== exp_flush[t][cyc].branch.rob_id)
+          fail("flush branch id");
       end
+    end
+
+    if ($test$plusargs("trace")) begin
+      $display(
+          "[%0d] commit %b t%0d flush %b/%b rel %h rows %0d/%0d q %0d/%0d hc %0d/%0d skip %b pause %b",
+          cyc, commit_valid, commit_thread, flush_valid, flush_all, rob_bus.row_release,
+          rows_q[0].size(), rows_q[1].size(), queue_q[0].size(), queue_q[1].size(), col_head[0],
+          col_head[1], u_dut.skip, walk_bus.pause);
+    end
+
+    // Walk port, and the commit heads after this cycle's release
+    check_walk();
+    if (exp_release.exists(cyc)) begin
+      exp_release_t er = exp_release[cyc];
+      commit_heads[er.thread].int_ptr = 8'((int'(commit_heads[er.thread].int_ptr) + er.int_count) % 128);
+      commit_heads[er.thread].fp_ptr = 8'((int'(commit_heads[er.thread].fp_ptr) + er.fp_count) % 96);
+    end
+    for (int t = 0; t < NumThreads; t++) begin
+      if (walk_bus.commit_head[t] !== commit_heads[t]) fail($sformatf("commit heads of %0d", t));
     end
 
     // Rows
@@ -369,7 +433,8 @@ module tb_dsc_rob;
     exp_commit.delete(cyc);
     exp_trap.delete(cyc);
     exp_release.delete(cyc);
-    exp_flush.delete(cyc);
+    for (int t = 0; t < NumThreads; t++) exp_flush[t].delete(cyc);
+    exp_walk.delete(cyc);
     exp_row_release.delete(cyc);
     exp_invalidate.delete(cyc);
     exp_oldest_valid.delete(cyc);
@@ -389,8 +454,20 @@ module tb_dsc_rob;
     return !u.needs_res || (u.res_sent && u.res_vis <= cyc);
   endfunction
 
-  task automatic model_commit(input bit pause_now[NumThreads], input int flushing);
+  // ROB id of position p counted from the thread's head column
+  function automatic int position_id(int t, int p);
+    int k = (col_head[t] + p) / RobCols;
+    if (k >= rows_q[t].size()) return -1;
+    return rows_q[t][k] * RobCols + (col_head[t] + p) % RobCols;
+  endfunction
+
+  function automatic bit head_live(int t);
+    return queue_q[t].size() != 0 && int'(queue_q[t][0].rob_id) == position_id(t, 0);
+  endfunction
+
+  task automatic model_commit(input bit pause_now[NumThreads], input bit flush_all_now[NumThreads]);
     bit           ready     [NumThreads];
+    bit           skipped   [NumThreads];
     int           t;
     exp_commit_t  ec;
     exp_release_t er;
@@ -401,19 +478,33 @@ module tb_dsc_rob;
 
     // Oldest uncommitted uop as the next cycle shows it
     for (int k = 0; k < NumThreads; k++) begin
-      Uop h;
       exp_oldest_valid[cyc+1][k] = 1'b0;
       exp_oldest_age[cyc+1][k]   = '0;
-      if (queue_q[k].size() != 0) begin
-        h = queue_q[k][0];
-        exp_oldest_valid[cyc+1][k] = (h.disp_cycle < cyc) && !pending[k] && (flushing != k);
-        exp_oldest_age[cyc+1][k] = h.age;
+      if (head_live(k)) begin
+        Uop h = queue_q[k][0];
+        exp_oldest_valid[cyc+1][k] = (h.disp_cycle < cyc) && !pending[k] && !flush_all_now[k];
+        exp_oldest_age[cyc+1][k]   = h.age;
+      end
+    end
+
+    // A head on a dead column of a cut row moves to the next row, and the
+    // thread commits nothing in that cycle
+    for (int k = 0; k < NumThreads; k++) begin
+      skipped[k] = 1'b0;
+      if (!head_live(k) && rows_q[k].size() >= 2 && !flush_all_now[k]) begin
+        int row;
+        skipped[k] = 1'b1;
+        row = rows_q[k].pop_front();
+        if (!exp_row_release.exists(cyc + 1)) exp_row_release[cyc+1] = '0;
+        exp_row_release[cyc+1][row] = 1'b1;
+        col_head[k] = 0;
+        seen_skip++;
       end
     end
 
     for (int k = 0; k < NumThreads; k++) begin
       ready[k] = 1'b0;
-      if (queue_q[k].size() != 0 && !pending[k] && flushing != k && !pause_now[k]) begin
+      if (head_live(k) && !skipped[k] && !pending[k] && !flush_all_now[k] && !pause_now[k]) begin
         Uop h = queue_q[k][0];
         ready[k] = visible_done(h) && (h.exc || visible_resolved(h));
       end
@@ -426,6 +517,7 @@ module tb_dsc_rob;
       t = ready[1];
     end
     last_thread = t;
+    if (walk_busy && t != walk_thread) seen_walk_other_commit++;
 
     ec.valid = '0;
     ec.thread = thread_t'(t);
@@ -443,6 +535,8 @@ module tb_dsc_rob;
     redirect = 1'b0;
     while (n < CommitWidth && n < queue_q[t].size()) begin
       Uop u = queue_q[t][n];
+      // The window ends at a dead column
+      if (int'(u.rob_id) != position_id(t, n)) break;
       if (!visible_done(u)) break;
       if (u.exc) begin
         trap_now  = 1'b1;
@@ -480,11 +574,14 @@ module tb_dsc_rob;
         arch[t][idx] = u.dst_tag.tag;
       end
       n++;
-      if (is_serializing(u.fu) || (u.needs_res && u.mp_plan)) begin
+      if (is_serializing(u.fu)) begin
         redirect  = 1'b1;
         event_uop = u;
         break;
       end
+
+      // A mispredicted branch ends the group, its flush was taken at resolution
+      if (u.needs_res && u.mp_plan) break;
     end
 
     if (n != 0) begin
@@ -501,19 +598,14 @@ module tb_dsc_rob;
           cause: event_uop.cause,
           tval: event_uop.tval
       };
-      exp_flush[cyc+1] = '{thread: thread_t'(t), age: '0, pc: '0};
+      exp_flush[t][cyc+1] = '{all: 1'b1, age: '0, pc: '0, branch: null};
     end
     if (redirect) begin
       pc_t target;
-      if (event_uop.needs_res && event_uop.mp_plan) begin
-        target = event_uop.target;
-        seen_mispredict_flush = 1'b1;
-      end else begin
-        target = event_uop.pc + (event_uop.rvc ? 2 : 4);
-        seen_serial_flush = 1'b1;
-        if (event_uop.rvc) seen_serial_rvc = 1'b1;
-      end
-      exp_flush[cyc+1] = '{thread: thread_t'(t), age: '0, pc: target};
+      target = event_uop.pc + (event_uop.rvc ? 2 : 4);
+      seen_serial_flush = 1'b1;
+      if (event_uop.rvc) seen_serial_rvc = 1'b1;
+      exp_flush[t][cyc+1] = '{all: 1'b1, age: '0, pc: target, branch: null};
       if (event_uop.fu == FuSys && event_uop.op inside {OpSysFenceI, OpSysSfenceVma}) begin
         exp_invalidate[cyc+1] = 1'b1;
       end
@@ -523,6 +615,7 @@ module tb_dsc_rob;
     // Retire the group; a row goes back when its column 3 commits
     for (int i = 0; i < n; i++) begin
       Uop u = queue_q[t].pop_front();
+      col_head[t] = (int'(u.rob_id[RobColWidth-1:0]) + 1) % RobCols;
       if (u.rob_id[RobColWidth-1:0] == 2'd3) begin
         int row = rows_q[t].pop_front();
         if (row != int'(u.rob_id[RobIdWidth-1:RobColWidth])) fail("model row order");
@@ -541,11 +634,107 @@ module tb_dsc_rob;
   task automatic model_flush(int t);
     if (!exp_row_release.exists(cyc + 1)) exp_row_release[cyc+1] = '0;
     foreach (rows_q[t][i]) exp_row_release[cyc+1][rows_q[t][i]] = 1'b1;
-    stray_q = queue_q[t];
+    foreach (queue_q[t][i]) stray_q.push_back(queue_q[t][i]);
     rows_q[t].delete();
     queue_q[t].delete();
     tail_col[t] = RobCols;
+    col_head[t] = 0;
     pending[t]  = 1'b0;
+  endtask
+
+  // Partial flush: the uops after the branch go, and the rows after its row
+  task automatic model_cut(int t, Uop b);
+    int brow = int'(b.rob_id[RobIdWidth-1:RobColWidth]);
+    int bcol = int'(b.rob_id[RobColWidth-1:0]);
+    int keep_rows;
+    while (queue_q[t].size() != 0 && age_younger(
+        queue_q[t][queue_q[t].size()-1].age, b.age
+    )) begin
+      stray_q.push_back(queue_q[t].pop_back());
+    end
+    keep_rows = 0;
+    foreach (rows_q[t][i]) begin
+      if (rows_q[t][i] == brow) keep_rows = i + 1;
+    end
+    if (!exp_row_release.exists(cyc + 1)) exp_row_release[cyc+1] = '0;
+    while (rows_q[t].size() > keep_rows) begin
+      exp_row_release[cyc+1][rows_q[t].pop_back()] = 1'b1;
+    end
+    tail_col[t] = RobCols;
+    if (keep_rows != 0 && bcol < RobCols - 1 && $urandom_range(99) < knob_refill) begin
+      tail_col[t] = bcol + 1;
+    end
+    seen_partial++;
+  endtask
+
+  // ===========================================================================
+  // Walk port
+  // ===========================================================================
+
+  // Expected groups from the head up to the branch, six positions a cycle,
+  // dead columns of cut rows counted as positions
+  task automatic plan_walk(int t, Uop b, longint first);
+    int p = 0;
+    int j = 0;
+    int g = 0;
+    bit last = 1'b0;
+    for (longint c = first; exp_walk.exists(c); c++) exp_walk.delete(c);
+    while (!last) begin
+      exp_walk_t w;
+      w.thread = thread_t'(t);
+      w.done   = 1'b0;
+      for (int i = 0; i < WalkWidth; i++) begin
+        int id;
+        w.lane[i] = null;
+        w.id[i]   = '0;
+        if (last) continue;
+        id = position_id(t, p);
+        p++;
+        if (id < 0) begin
+          fail("walk runs past the list");
+          last = 1'b1;
+          continue;
+        end
+        if (j < queue_q[t].size() && int'(queue_q[t][j].rob_id) == id) begin
+          w.lane[i] = queue_q[t][j];
+          j++;
+        end
+        if (id == int'(b.rob_id)) last = 1'b1;
+      end
+      w.done = last;
+      exp_walk[first+g] = w;
+      g++;
+    end
+    walk_done_cycle = first + g - 1;
+  endtask
+
+  task automatic check_walk();
+    exp_walk_t w;
+    logic [CkptsPerThread-1:0] keep;
+    if (!exp_walk.exists(cyc)) begin
+      if (walk_bus.lane_valid !== '0 || walk_bus.done !== 1'b0) fail("unexpected walk lanes");
+      return;
+    end
+    w = exp_walk[cyc];
+    keep = '0;
+    seen_walk_groups++;
+    for (int i = 0; i < WalkWidth; i++) begin
+      Uop u = w.lane[i];
+      if (walk_bus.lane_valid[i] !== (u != null)) begin
+        fail($sformatf("walk lane %0d valid %b", i, walk_bus.lane_valid[i]));
+      end else if (u != null) begin
+        map_write_t want;
+        want = '{valid: u.dst_tag.valid, areg: u.dst.areg, tag: u.dst_tag.tag};
+        if (walk_bus.lane[i].valid !== want.valid || (want.valid && walk_bus.lane[i] !== want))
+          fail($sformatf("walk lane %0d %h, expected %h", i, walk_bus.lane[i], want));
+        // Unresolved as the entries were read, in the previous cycle
+        if (u.needs_res && u.ckpt.valid && !(u.res_sent && u.res_vis <= cyc - 1)) begin
+          keep[u.ckpt.id] = 1'b1;
+        end
+      end
+    end
+    if (walk_bus.done !== w.done) fail("walk done");
+    if (walk_bus.keep !== keep) fail($sformatf("walk keep %h, expected %h", walk_bus.keep, keep));
   endtask
 
   // ===========================================================================
@@ -577,6 +766,7 @@ module tb_dsc_rob;
     u.mp_plan = mp;
     u.target = pc_t'({$urandom, $urandom}) & ~pc_t'(1);
     u.poison = ($urandom_range(99) < 10) ? poison_t'(1 << $urandom_range(15)) : '0;
+    u.ckpt = '{valid: u.needs_res && $urandom_range(1), id: ckpt_id_t'($urandom), exit: '0};
     return u;
   endfunction
 
@@ -636,12 +826,13 @@ module tb_dsc_rob;
     return -1;
   endfunction
 
-  task automatic drive_dispatch(int flushing, bit first_cycle);
+  task automatic drive_dispatch(bit flush_now[NumThreads], bit first_cycle);
     bundle_t b;
     int      t;
     int      need;
     int      new_count;
     bit      have;
+    int      saved_tail;
 
     rob_bus.valid = 1'b0;
     rob_bus.thread = '0;
@@ -655,7 +846,7 @@ module tb_dsc_rob;
       b = directed_q[0];
       t = b.thread;
       need = rows_needed(t, b.count);
-      if (flushing != t && pool_count() >= need && rows_q[t].size() + need <= cap_rows[t]) begin
+      if (!flush_now[t] && pool_count() >= need && rows_q[t].size() + need <= cap_rows[t]) begin
         void'(directed_q.pop_front());
         have = 1'b1;
       end
@@ -675,8 +866,11 @@ module tb_dsc_rob;
     end
     if (!have) return;
 
-    // The model's own disp does not dispatch into a flush, except as a stray
-    if (flushing == t && $urandom_range(99) >= knob_stray) return;
+    // The model's own disp does not dispatch into a flush, except as a stray,
+    // which takes new rows that come back next cycle
+    if (flush_now[t] && $urandom_range(99) >= knob_stray) return;
+    saved_tail = tail_col[t];
+    if (flush_now[t]) tail_col[t] = RobCols;
 
     rob_bus.valid = 1'b1;
     rob_bus.thread = thread_t'(t);
@@ -689,14 +883,16 @@ module tb_dsc_rob;
         rob_bus.new_row[new_count] = RobRowWidth'(r);
         new_count++;
         tail_col[t] = 0;
-        if (flushing == t) begin
+        if (flush_now[t]) begin
           if (!exp_row_release.exists(cyc + 1)) exp_row_release[cyc+1] = '0;
           exp_row_release[cyc+1][r] = 1'b1;
         end else begin
           rows_q[t].push_back(r);
         end
       end
-      u.rob_id = {rows_last(t, flushing, rob_bus.new_row, new_count), RobColWidth'(tail_col[t])};
+      u.rob_id = {
+        rows_last(t, flush_now[t], rob_bus.new_row, new_count), RobColWidth'(tail_col[t])
+      };
       tail_col[t]++;
       u.disp_cycle = cyc;
       rob_bus.lane_valid[i] = 1'b1;
@@ -709,21 +905,21 @@ module tb_dsc_rob;
       rob_bus.entry[i].dst = u.dst;
       rob_bus.entry[i].dst_tag = u.dst_tag;
       rob_bus.entry[i].prev_tag = '0;
-      rob_bus.entry[i].ckpt = '0;
+      rob_bus.entry[i].ckpt = u.ckpt;
       rob_bus.entry[i].trace = 1'b0;
-      if (flushing != t) queue_q[t].push_back(u);
+      if (!flush_now[t]) queue_q[t].push_back(u);
     end
-    if (flushing == t) tail_col[t] = RobCols;
+    if (flush_now[t]) tail_col[t] = saved_tail;
   endtask
 
   // Row of the tail: the last new row of this cycle, else the thread's last row
-  function automatic int rows_last(int t, int flushing, logic [1:0][RobRowWidth-1:0] new_row,
+  function automatic int rows_last(int t, bit flush_now, logic [1:0][RobRowWidth-1:0] new_row,
                                    int new_count);
-    if (flushing == t) return int'(new_row[new_count-1]);
+    if (flush_now) return int'(new_row[new_count-1]);
     return rows_q[t][rows_q[t].size()-1];
   endfunction
 
-  task automatic drive_completions(int flushing);
+  task automatic drive_completions(bit flush_now[NumThreads], bit flush_all_now[NumThreads]);
     int lane = 0;
     poison_t cancel;
     cancel = ($urandom_range(99) < knob_cancel) ? poison_t'($urandom) : '0;
@@ -733,7 +929,7 @@ module tb_dsc_rob;
     comp = '0;
 
     // Strays of a squashed thread in its flush cycle are ignored
-    if (flushing >= 0 && $urandom_range(99) < knob_stray) begin
+    if ((flush_now[0] || flush_now[1]) && $urandom_range(99) < knob_stray) begin
       foreach (stray_q[i]) begin
         if (lane < 2 && !stray_q[i].comp_sent) begin
           comp_valid[lane] = 1'b1;
@@ -767,7 +963,7 @@ module tb_dsc_rob;
             // Dropped: the uop reissues and reports again without the bit
             u.poison = '0;
             u.comp_plan = cyc + 4;
-          end else if (k != flushing) begin
+          end else if (!flush_all_now[k]) begin
             u.comp_sent = 1'b1;
             u.done_vis = cyc + 2;
             u.exc = u.exc_plan;
@@ -777,29 +973,69 @@ module tb_dsc_rob;
     end
   endtask
 
-  task automatic drive_resolutions(int flushing);
+  task automatic drive_resolutions(bit flush_now[NumThreads], bit flush_all_now[NumThreads]);
     resolve_bus.valid = '0;
     resolve_bus.res   = '0;
     for (int k = 0; k < NumThreads; k++) begin
+      // A resolution of a uop squashed in this cycle is ignored
+      if (flush_now[k] && !flush_all_now[k] && $urandom_range(99) < knob_stray) begin
+        foreach (stray_q[i]) begin
+          Uop u = stray_q[i];
+          if (u.thread == k && u.needs_res && !u.res_sent) begin
+            resolve_bus.valid[k] = 1'b1;
+            resolve_bus.res[k].rob_id = u.rob_id;
+            resolve_bus.res[k].age = u.age;
+            resolve_bus.res[k].ckpt = u.ckpt;
+            resolve_bus.res[k].mispredict = 1'b1;
+            resolve_bus.res[k].target = u.target;
+            break;
+          end
+        end
+        if (resolve_bus.valid[k]) continue;
+      end
       foreach (queue_q[k][i]) begin
         Uop u = queue_q[k][i];
         if (u.needs_res && !u.res_sent && cyc >= u.res_plan && cyc >= u.disp_cycle + 4
             && $urandom_range(
                 99
-            ) < 60) begin
+            ) < knob_resolve) begin
           resolve_bus.valid[k] = 1'b1;
           resolve_bus.res[k].rob_id = u.rob_id;
           resolve_bus.res[k].age = u.age;
+          resolve_bus.res[k].ckpt = u.ckpt;
           resolve_bus.res[k].mispredict = u.mp_plan;
           resolve_bus.res[k].taken = u.mp_plan;
           resolve_bus.res[k].target = u.target;
-          if (k != flushing) begin
+          if (!flush_all_now[k]) begin
             u.res_sent = 1'b1;
             u.res_vis  = cyc + 1;
+            if (flush_now[k]) seen_older_in_flush++;
+            if (u.mp_plan) take_mispredict(k, u);
           end
           break;
         end
       end
+    end
+  endtask
+
+  // An accepted mispredict flushes the younger uops next cycle, unless a full
+  // flush of the thread is due then; a walk may recover it
+  task automatic take_mispredict(int k, Uop u);
+    if (exp_flush[k].exists(cyc + 1) && exp_flush[k][cyc+1].all) return;
+    exp_flush[k][cyc+1]   = '{all: 1'b0, age: u.age + 1, pc: u.target, branch: u};
+    seen_mispredict_flush = 1'b1;
+    if (walk_busy && walk_thread == k) begin
+      // An older branch restarts the walk
+      walk_start_now = 1'b1;
+      walk_branch = u;
+      seen_walk_restart++;
+    end else if (!walk_busy && $urandom_range(99) < knob_walk) begin
+      walk_busy = 1'b1;
+      walk_thread = k;
+      walk_start_now = 1'b1;
+      walk_branch = u;
+      walk_done_cycle = cyc + 1000;
+      seen_walks++;
     end
   endtask
 
@@ -812,7 +1048,9 @@ module tb_dsc_rob;
   always @(posedge clk) cyc <= cyc + 1;
 
   always @(negedge clk) begin
-    int flushing;
+    bit flush_now[NumThreads];
+    bit flush_all_now[NumThreads];
+    Uop flush_branch[NumThreads];
     bit first_cycle;
     bit pause_now[NumThreads];
     if (cyc > Watchdog) begin
@@ -820,28 +1058,50 @@ module tb_dsc_rob;
       errors++;
       $finish;
     end
-    flushing = -1;
-    if (rst_n && exp_flush.exists(cyc)) flushing = exp_flush[cyc].thread;
+    for (int t = 0; t < NumThreads; t++) begin
+      flush_now[t] = rst_n && exp_flush[t].exists(cyc);
+      flush_all_now[t] = flush_now[t] && exp_flush[t][cyc].all;
+      flush_branch[t] = flush_now[t] ? exp_flush[t][cyc].branch : null;
+    end
     check_outputs();
 
     // Reset requests take effect here, so that the model and the unit agree
     first_cycle = (reset_cycles == 0) && !rst_n;
     rst_n = (reset_cycles == 0);
     if (reset_cycles > 0) reset_cycles--;
-    if (!rst_n) flushing = -1;
+    if (!rst_n) begin
+      flush_now = '{1'b0, 1'b0};
+      flush_all_now = '{1'b0, 1'b0};
+    end
+
+    // Walk: start the cycle after the mispredict, commit paused to its end
+    if (walk_busy && cyc > walk_done_cycle) walk_busy = 1'b0;
+    walk_bus.start  = 1'b0;
+    walk_bus.thread = '0;
+    walk_bus.last   = '0;
+    if (rst_n && walk_start_now) begin
+      walk_bus.start  = 1'b1;
+      walk_bus.thread = thread_t'(walk_thread);
+      walk_bus.last   = walk_branch.rob_id;
+      plan_walk(walk_thread, walk_branch, cyc + 1);
+      walk_start_now = 1'b0;
+    end
     for (int t = 0; t < NumThreads; t++) begin
-      pause_now[t] = ($urandom_range(99) < knob_pause);
+      pause_now[t] = ($urandom_range(99) < knob_pause) || (walk_busy && walk_thread == t);
       walk_bus.pause[t] = pause_now[t];
     end
-    if (rst_n) model_commit(pause_now, flushing);
+    if (rst_n) model_commit(pause_now, flush_all_now);
     stray_q.delete();
-    if (flushing >= 0) model_flush(flushing);
+    for (int t = 0; t < NumThreads; t++) begin
+      if (flush_all_now[t]) model_flush(t);
+      else if (flush_now[t]) model_cut(t, flush_branch[t]);
+    end
 
     if (run_traffic && rst_n) begin
-      drive_dispatch(flushing, first_cycle);
+      drive_dispatch(flush_now, first_cycle);
       if (first_cycle && rob_bus.valid) seen_first_dispatch++;
-      drive_completions(flushing);
-      drive_resolutions(flushing);
+      drive_completions(flush_now, flush_all_now);
+      drive_resolutions(flush_now, flush_all_now);
     end else begin
       rob_bus.valid = 1'b0;
       rob_bus.lane_valid = '0;
@@ -866,7 +1126,8 @@ module tb_dsc_rob;
     run_traffic   = 1'b1;
     knob_dispatch = 0;
     while ((queue_q[0].size() != 0 || queue_q[1].size() != 0 || pending[0] || pending[1]
-            || directed_q.size() != 0 || exp_flush.size() != 0) && guard < 4000) begin
+            || directed_q.size() != 0 || exp_flush[0].size() != 0 || exp_flush[1].size() != 0
+            || walk_busy) && guard < 4000) begin
       @(posedge clk);
       guard++;
     end
@@ -883,6 +1144,9 @@ module tb_dsc_rob;
     knob_cancel     = 5;
     knob_pause      = 0;
     knob_stray      = 0;
+    knob_walk       = 0;
+    knob_resolve    = 60;
+    knob_refill     = 50;
     knob_min_lat    = 3;
     cap_rows[0]     = RobRows;
     cap_rows[1]     = RobRows;
@@ -973,20 +1237,82 @@ module tb_dsc_rob;
     end
   endtask
 
-  task automatic test_mispredict();
+  // Mispredicts at each position: the younger uops and rows go in cycle 1,
+  // older uops keep committing
+  task automatic test_partial();
     bundle_t b;
-    test_name = "mispredict recovery at the head";
+    test_name = "partial flush at resolution";
     set_defaults();
     knob_cancel   = 0;
     knob_complete = 100;
-    for (int pos = 0; pos < 3; pos++) begin
+    for (int pos = 0; pos < BundleWidth; pos++) begin
       drain();
       b = alu_bundle(pos % 2, BundleWidth);
       b.fu[pos] = FuBr;
       b.dst[pos].valid = 1'b0;
       b.mp[pos] = 1'b1;
+      b.latency[pos] = 6;
+      directed_q.push_back(alu_bundle(pos % 2, 3));
       directed_q.push_back(b);
+      directed_q.push_back(alu_bundle(pos % 2, 6));
       directed_q.push_back(alu_bundle(pos % 2, 5));
+      drain();
+    end
+  endtask
+
+  // Two mispredicts: the younger resolves first, the older in its flush cycle
+  task automatic test_older_in_flush();
+    bundle_t b;
+    int seen_start;
+    test_name = "older resolution in the flush cycle";
+    set_defaults();
+    knob_cancel = 0;
+    knob_complete = 100;
+    knob_resolve = 100;
+    seen_start = seen_older_in_flush;
+    for (int pos = 0; pos < 4; pos++) begin
+      drain();
+      b = alu_bundle(pos % 2, BundleWidth);
+      b.fu[pos] = FuBr;
+      b.dst[pos].valid = 1'b0;
+      b.mp[pos] = 1'b1;
+      b.latency[pos] = 8;
+      b.fu[pos+2] = FuBr;
+      b.dst[pos+2].valid = 1'b0;
+      b.mp[pos+2] = 1'b1;
+      b.latency[pos+2] = 7;
+      directed_q.push_back(b);
+      directed_q.push_back(alu_bundle(pos % 2, 6));
+      drain();
+    end
+    if (seen_older_in_flush - seen_start < 4) fail("older resolution in the flush cycle not seen");
+  endtask
+
+  // Walks of growing length, with the other thread running
+  task automatic test_walk();
+    bundle_t b;
+    test_name = "walk read-out";
+    set_defaults();
+    knob_cancel     = 0;
+    knob_complete   = 100;
+    knob_walk       = 100;
+    knob_mispredict = 0;
+    knob_serial     = 0;
+    knob_exception  = 0;
+    for (int len = 1; len < 9; len++) begin
+      drain();
+      knob_complete = 0;
+      for (int k = 0; k < len; k++) directed_q.push_back(alu_bundle(0, BundleWidth));
+      b = alu_bundle(0, BundleWidth);
+      b.fu[len%BundleWidth] = FuBr;
+      b.dst[len%BundleWidth].valid = 1'b0;
+      b.mp[len%BundleWidth] = 1'b1;
+      b.latency[len%BundleWidth] = 3;
+      directed_q.push_back(b);
+      directed_q.push_back(alu_bundle(0, 4));
+      for (int k = 0; k < 4; k++) directed_q.push_back(alu_bundle(1, BundleWidth));
+      wait_cycles(12);
+      knob_complete = 100;
       drain();
     end
   endtask
@@ -1058,7 +1384,9 @@ module tb_dsc_rob;
     test_trap_positions();
     test_bypass();
     test_serial();
-    test_mispredict();
+    test_partial();
+    test_older_in_flush();
+    test_walk();
     test_alternation();
     test_full();
 
@@ -1074,7 +1402,20 @@ module tb_dsc_rob;
     knob_serial = 30;
     test_random("random with flushes and strays", 3000);
     set_defaults();
-    test_name   = "rst_n in mid-traffic";
+    knob_walk = 40;
+    knob_mispredict = 15;
+    knob_stray = 30;
+    test_random("random with walks", 4000);
+    set_defaults();
+    knob_walk = 60;
+    knob_mispredict = 20;
+    knob_refill = 0;
+    knob_cap_low();
+    test_random("random with walks, caps and cut rows", 3000);
+    set_defaults();
+    knob_walk = 40;
+    knob_mispredict = 15;
+    test_name = "rst_n in mid-traffic";
     run_traffic = 1'b1;
     for (int k = 0; k < 5; k++) begin
       wait_cycles(150 + 37 * k);
@@ -1089,10 +1430,28 @@ module tb_dsc_rob;
     if (!seen_bypass) fail("release bypass not exercised");
     if (!seen_serial_flush || !seen_serial_rvc) fail("serializing flush not exercised");
     if (!seen_mispredict_flush) fail("mispredict flush not exercised");
+    if (seen_partial < 50 || seen_skip < 5)
+      fail($sformatf("partial flushes %0d, row skips %0d", seen_partial, seen_skip));
+    if (seen_walks < 20 || seen_walk_restart < 1 || seen_walk_other_commit < 20)
+      fail($sformatf(
+           "walks %0d, restarts %0d, other-thread commits %0d",
+           seen_walks,
+           seen_walk_restart,
+           seen_walk_other_commit
+           ));
     if (!seen_invalidate) fail("invalidate not exercised");
     if (seen_first_dispatch < 5) fail("dispatch in the first cycle after reset not exercised");
 
-    if (errors == 0) $display("PASS tb_dsc_rob (%0d cycles, %0d commits)", cyc, commits_total);
+    if (errors == 0)
+      $display(
+          "PASS tb_dsc_rob (%0d cycles, %0d commits, %0d partial flushes, %0d walks, %0d walk groups, %0d restarts)",
+          cyc,
+          commits_total,
+          seen_partial,
+          seen_walks,
+          seen_walk_groups,
+          seen_walk_restart
+      );
     else $display("FAIL tb_dsc_rob: %0d errors, first in the log above", errors);
     $finish;
   end

@@ -10,6 +10,7 @@ dsc_rob_sources := \
 	$(sort $(wildcard rtl/if/dsc_*_if.sv)) \
 	rtl/rob/dsc_rob_exc.sv \
 	rtl/rob/dsc_rob_map.sv \
+	rtl/rob/dsc_rob_walk.sv \
 	rtl/rob/dsc_rob.sv \
 	rtl/rob/dsc_rob_chk.sv \
 	dv/unit/dsc_rob/tb_dsc_rob.sv
