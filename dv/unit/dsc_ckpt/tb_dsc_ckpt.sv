@@ -595,6 +595,13 @@ module tb_dsc_ckpt;
         resolve.res[t].age        = res_sent[t].entry.age;
       end
     end
+
+    // An idle bundle carries stale lanes, which must take nothing
+    if (!bundle.valid) begin
+      bundle.thread              = thread_t'(rnd());
+      bundle.lane[0]             = plain_lane(FuBr);
+      bundle.lane[0].trace_start = 1'b1;
+    end
   endfunction
 
   // Expected references of the bundle's lanes, and the model's R1 step

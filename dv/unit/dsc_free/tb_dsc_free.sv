@@ -244,6 +244,12 @@ module tb_dsc_free;
       flush_thread = rnd_range(0, NumThreads - 1);
       flush.valid[flush_thread] = 1'b1;
       flush.all[flush_thread] = 1'b1;
+    end else if (!in_reset && int'(rnd() % 1000) < flush_per_mille) begin
+      // A partial flush of a thread that pops nothing leaves its lists alone
+      int partial_thread;
+      partial_thread = (pop_thread >= 0) ? (1 - pop_thread) : rnd_range(0, NumThreads - 1);
+      flush.valid[partial_thread] = 1'b1;
+      flush.age[partial_thread]   = age_t'(rnd());
     end
 
     // Allocation head moved back over some of the newest allocations
