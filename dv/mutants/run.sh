@@ -49,10 +49,20 @@ run_one() {
   mkdir -p "$copy"
   tar -C "$root" --exclude=./build --exclude=./.git --exclude='./obj_*' -cf - . | tar -C "$copy" -xf -
 
-  # The line must still hold the old text
-  local current indent
+  # The line must still hold the old text; a line that has moved is found by
+  # its text when that text occurs exactly once in the file
+  local current indent found
   current=$(sed -n "${line}p" "$copy/$file" 2> /dev/null)
   indent=${current%%[! ]*}
+  if [[ ${current#"$indent"} != "$old" ]]; then
+    found=$(awk -v text="$old" '{ line = $0; sub(/^ +/, "", line) } line == text { print NR }' \
+      "$copy/$file" 2> /dev/null)
+    if [[ -n $found && $found != *$'\n'* ]]; then
+      line=$found
+      current=$(sed -n "${line}p" "$copy/$file")
+      indent=${current%%[! ]*}
+    fi
+  fi
   if [[ ${current#"$indent"} != "$old" ]]; then
     verdict="GONE"
   else
