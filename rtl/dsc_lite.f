@@ -34,6 +34,7 @@ lib/dsc_clock_gate.sv
 // Units
 rob/dsc_rob_exc.sv
 rob/dsc_rob_map.sv
+rob/dsc_rob_walk.sv
 rob/dsc_rob.sv
 pm/dsc_pm.sv
 rename/dsc_free_list.sv
@@ -53,3 +54,6 @@ fe/dsc_tsel_queue.sv
 fe/dsc_tsel_reserve.sv
 fe/dsc_tsel.sv
 
+
+// Top level
+top/dsc_top.sv
