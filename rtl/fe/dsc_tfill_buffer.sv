@@ -79,21 +79,37 @@ module dsc_tfill_buffer
   count_t             ready_blocks;
   logic               skip;
 
+  // Entries squashed last cycle come off the pointers this cycle, which keeps
+  // the age compare of every entry off the pointer adders
+  logic   [Depth-1:0] trim_mask;
+  count_t             trimmed;
+  index_t             tail_now;
+  count_t             count_now;
+  count_t             unconfirmed_now;
+
+  assign trimmed         = count_t'($countones(trim_mask));
+  assign tail_now        = wrap_sub(tail, trimmed);
+  assign count_now       = count - trimmed;
+  assign unconfirmed_now = unconfirmed - trimmed;
+
   // ===========================================================================
   // Squash by age
   // ===========================================================================
 
-  // A squash wins over a retirement in the same cycle (possible only with a
-  // full flush), so that the pointers never cross; the block is then dropped
+  // A full flush wins over a retirement in the same cycle, so the block is
+  // dropped. A partial flush or a mispredict squashes only uops younger than
+  // one that has not retired, so it never meets a retirement of the same uop,
+  // and the retirement is not made to wait for the age compares.
   logic   [Depth-1:0] squash;
   logic   [Depth-1:0] marked;
+  logic   [Depth-1:0] confirmed;
   count_t             squashed;
 
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
       age_t age;
       age = entry[i].uop.age;
-      squash[i] = pending[i] &&
+      squash[i] = pending[i] && !confirmed[i] &&
           ((flush_valid && (flush_all || (age == flush_age) || age_younger(age, flush_age))) ||
            (mispredict_valid && age_younger(age, mispredict_age)));
       marked[i] = pending[i] && mispredict_valid && (age == mispredict_age);
@@ -119,7 +135,7 @@ module dsc_tfill_buffer
   // not depend on either, which keeps the age compare and the lane count off
   // the entry write enables; a block that loses uops this way is dropped like
   // any other cut block.
-  assign room     = count <= count_t'(Depth - BundleWidth);
+  assign room     = count_now <= count_t'(Depth - BundleWidth);
   assign group_ok = capture_valid && !flush_valid && !mispredict_valid;
 
   always_comb begin
@@ -138,37 +154,64 @@ module dsc_tfill_buffer
   assign group_write = group_ok && enable && !invalidate && room;
   assign write_lanes = group_write ? placed : '0;
 
-  // Lane k goes to the entry after the lanes placed before it
-  count_t [BundleWidth-1:0] lane_offset;
+  // Capture lanes come packed from lane 0, so the placed lanes are the lanes
+  // from the first block start on (all of them when not skipping). Position r
+  // past the tail takes lane r + shift.
+  logic     [BundleWidth-1:0] shift;
+  capture_t [BundleWidth-1:0] packed_lane;
+  logic     [BundleWidth-1:0] packed_valid;
 
   always_comb begin
-    count_t offset;
-    offset = '0;
+    logic found;
+    found = !skip;
+    shift = {{(BundleWidth - 1) {1'b0}}, !skip};
     for (int k = 0; k < BundleWidth; k++) begin
-      lane_offset[k] = offset;
-      offset         = offset + count_t'(placed[k]);
+      if (!found && capture_lanes[k] && capture_lane[k].block_start) begin
+        shift[k] = 1'b1;
+        found    = 1'b1;
+      end
     end
+  end
+
+  always_comb begin
+    packed_lane  = '0;
+    packed_valid = '0;
+    for (int r = 0; r < BundleWidth; r++) begin
+      for (int j = 0; j < BundleWidth - r; j++) begin
+        if (shift[j]) begin
+          packed_lane[r]  = capture_lane[r+j];
+          packed_valid[r] = capture_lanes[r+j];
+        end
+      end
+    end
+  end
+
+  index_t [BundleWidth-1:0] position;
+
+  for (genvar r = 0; r < BundleWidth; r++) begin : g_position
+    assign position[r] = wrap_add(tail_now, count_t'(r));
   end
 
   logic [Depth-1:0] written;
 
   for (genvar i = 0; i < Depth; i++) begin : g_entry
-    slot_t data;
-    slot_t write_data;
-    logic  target;
-    logic  entry_clk;
+    slot_t                  data;
+    slot_t                  write_data;
+    logic [BundleWidth-1:0] here;
+    logic                   target;
+    logic                   entry_clk;
 
     always_comb begin
-      target     = 1'b0;
       write_data = '0;
-      for (int k = 0; k < BundleWidth; k++) begin
-        if (placed[k] && (wrap_add(tail, lane_offset[k]) == index_t'(i))) begin
-          target     = 1'b1;
-          write_data = '{uop: capture_lane[k], ctx: capture_ctx};
+      for (int r = 0; r < BundleWidth; r++) begin
+        here[r] = position[r] == index_t'(i);
+        if (here[r]) begin
+          write_data = '{uop: packed_lane[r], ctx: capture_ctx};
         end
       end
     end
 
+    assign target     = (here & packed_valid) != '0;
     assign written[i] = target && group_write;
 
     dsc_clock_gate u_entry_gate (
@@ -193,7 +236,6 @@ module dsc_tfill_buffer
 
   count_t retired;
   count_t block_ends;
-  logic [Depth-1:0] confirmed;
 
   always_comb begin
     logic run;
@@ -209,7 +251,7 @@ module dsc_tfill_buffer
       for (int k = 0; k < CommitWidth; k++) begin
         match = match || (commit_valid[k] && (commit_rob_id[k] == entry[idx].uop.rob_id));
       end
-      run = run && match && (count_t'(j) < unconfirmed) && !squash[idx];
+      run = run && match && (count_t'(j) < unconfirmed_now) && !(flush_valid && flush_all);
       if (run) begin
         retired        = retired + count_t'(1);
         block_ends     = block_ends + count_t'(entry[idx].uop.block_end);
@@ -238,15 +280,17 @@ module dsc_tfill_buffer
       count        <= '0;
       unconfirmed  <= '0;
       ready_blocks <= '0;
+      trim_mask    <= '0;
       skip         <= 1'b1;
     end else begin
       pending <= (pending & ~squash & ~confirmed) | written;
       bad <= (bad | marked) & ~written;
       head <= wrap_add(head, popped);
       confirm <= wrap_add(confirm, retired);
-      tail <= wrap_add(wrap_sub(tail, squashed), kept);
-      count <= count + kept - squashed - popped;
-      unconfirmed <= unconfirmed + kept - squashed - retired;
+      tail <= wrap_add(tail_now, kept);
+      count <= count_now + kept - popped;
+      unconfirmed <= unconfirmed_now + kept - retired;
+      trim_mask <= squash;
       ready_blocks <= ready_blocks + block_ends
           - count_t'(pop && head_valid && head_entry.block_end);
       if (flush_valid || mispredict_valid || (keep != '0 && (!enable || overflow))) begin
@@ -261,10 +305,30 @@ module dsc_tfill_buffer
   // Head
   // ===========================================================================
 
+  // The head entry is read a cycle ahead into a register, which keeps the
+  // entry mux off the encoder. An entry reaches the head at least two cycles
+  // after its write (write, confirm, then count), so the copy is never stale
+  // when head_valid is high.
+  slot_t  head_slot;
+  index_t head_after;
+
+  assign head_after = wrap_add(head, count_t'(1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || invalidate) begin
+      head_slot <= entry[0];
+    end else if (popped != '0) begin
+      head_slot <= entry[head_after];
+    end else begin
+      head_slot <= entry[head];
+    end
+  end
+
+  // The trim pending on count and unconfirmed cancels in the difference
   assign head_valid = (count != unconfirmed) && (ready_blocks != '0);
-  assign head_entry = entry[head].uop;
-  assign head_ctx   = entry[head].ctx;
+  assign head_entry = head_slot.uop;
+  assign head_ctx   = head_slot.ctx;
   assign head_bad   = bad[head];
-  assign holding    = count != '0;
+  assign holding    = count_now != '0;
 
 endmodule

@@ -125,7 +125,7 @@ module dsc_tfill_encode
   logic      [            2:0] seg_now;
   logic                        seg_new;
   pc_t                         seg_base;
-  pc_t                         offset;
+  logic      [            5:0] offset;
   tslot_t                      slot;
   logic                        violation;
   logic                        block_over;
@@ -139,12 +139,24 @@ module dsc_tfill_encode
   assign seg_new    = fresh || redirected;
   assign seg_now    = fresh ? 3'd0 : (redirected ? segment + 3'd1 : segment);
   assign seg_base   = seg_new ? entry_uop.pc : line.head.seg_base[seg_now[1:0]];
-  assign offset     = entry_uop.pc - seg_base;
+  assign offset     = entry_uop.pc[5:0] - seg_base[5:0];
+
+  // The segment reach is tested on the upper bits by compares rather than by
+  // the full subtraction, which is too slow behind the entry select
+  logic                 reach;
+  logic [PcWidth-7:0] base_high;
+  logic [PcWidth-7:0] base_next;
+
+  assign base_high = seg_base[PcWidth-1:6];
+  assign base_next = base_high + 1'b1;
+  assign reach     = seg_new
+      || ((entry_uop.pc[PcWidth-1:6] == base_high) && (entry_uop.pc[5:0] >= seg_base[5:0]))
+      || ((entry_uop.pc[PcWidth-1:6] == base_next) && (entry_uop.pc[5:0] < seg_base[5:0]));
 
   always_comb begin
     slot            = '0;
     slot.segment    = seg_now[1:0];
-    slot.offset     = offset[5:0];
+    slot.offset     = offset;
     slot.rvc        = entry_uop.rvc;
     slot.fu         = entry_uop.fu;
     slot.op         = entry_uop.op;
@@ -179,7 +191,7 @@ module dsc_tfill_encode
   assign block_over = (index_wide == 5'd15) || (entry_uop.fu == FuJalr)
       || ((entry_uop.fu == FuBr) && (closed == 2'd2));
 
-  assign violation = (index_wide > 5'd15) || (seg_now > 3'd3) || (offset[PcWidth-1:6] != '0)
+  assign violation = (index_wide > 5'd15) || (seg_now > 3'd3) || !reach
       || is_serializing(
       entry_uop.fu
   ) || entry_bad || (!fresh && (entry_ctx != block_ctx)) || (block_over && !entry_end);

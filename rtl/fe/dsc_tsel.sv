@@ -67,6 +67,8 @@ module dsc_tsel
   bundle_need_t [NumThreads-1:0]                  cand_need;
   bundle_need_t [NumThreads-1:0][BundleWidth-1:0] cand_prefix;
   logic         [NumThreads-1:0]                  take;
+  logic         [NumThreads-1:0][BundleWidth-1:0] cand_lanes;
+  logic         [NumThreads-1:0]                  cand_any;
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_queue
     dsc_tsel_queue u_queue (
@@ -92,8 +94,13 @@ module dsc_tsel
         .cand_lane        (cand_lane[t]),
         .cand_need        (cand_need[t]),
         .cand_prefix      (cand_prefix[t]),
+        .cand_any         (cand_any[t]),
         .lines_free       (lines_free[t])
     );
+
+    for (genvar k = 0; k < BundleWidth; k++) begin : g_lane
+      assign cand_lanes[t][k] = cand_lane[t][k].valid;
+    end
   end
 
   // ===========================================================================
@@ -110,7 +117,7 @@ module dsc_tsel
       .rst_n        (rst_n),
       .cand_need    (cand_need),
       .cand_prefix  (cand_prefix),
-      .cand_count   (cand_count),
+      .cand_lanes   (cand_lanes),
       .select_valid (select_valid),
       .select_thread(pick),
       .avail_if     (avail_if),
@@ -173,34 +180,74 @@ module dsc_tsel
   // Bundle register (R1)
   // ===========================================================================
 
-  logic                           bundle_valid;
-  thread_t                        bundle_thread;
-  logic                           bundle_trace;
-  ctx_t                           bundle_ctx;
-  bundle_lane_t [BundleWidth-1:0] bundle_lane;
-  logic         [            2:0] bundle_count;
-  logic         [            2:0] bundle_int_dsts;
-  logic         [            2:0] bundle_fp_dsts;
+  logic                                           bundle_valid;
+  thread_t                                        bundle_thread;
+  logic         [NumThreads-1:0]                  held_trace;
+  ctx_t         [NumThreads-1:0]                  held_ctx;
+  bundle_lane_t [NumThreads-1:0][BundleWidth-1:0] held_lane;
+  logic         [NumThreads-1:0][            2:0] held_count;
+  logic         [NumThreads-1:0][            2:0] held_int_dsts;
+  logic         [NumThreads-1:0][            2:0] held_fp_dsts;
+  logic                                           bundle_trace;
+  ctx_t                                           bundle_ctx;
+  bundle_lane_t [     BundleWidth-1:0]            bundle_lane;
+  logic         [                 2:0]            bundle_count;
+  logic         [                 2:0]            bundle_int_dsts;
+  logic         [                 2:0]            bundle_fp_dsts;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bundle_valid <= 1'b0;
+      bundle_valid  <= 1'b0;
+      bundle_thread <= '0;
     end else begin
-      bundle_valid <= select_valid;
+      bundle_valid  <= select_valid;
+      bundle_thread <= pick;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (select_valid) begin
-      bundle_thread   <= pick;
-      bundle_trace    <= cand_trace[pick];
-      bundle_ctx      <= cand_ctx[pick];
-      bundle_lane     <= cand_lane[pick];
-      bundle_count    <= cand_count[pick];
-      bundle_int_dsts <= cand_need[pick].int_dsts;
-      bundle_fp_dsts  <= cand_need[pick].fp_dsts;
+  // Each thread's candidate is registered whenever the thread holds uops, and
+  // R1 shows the one picked. The pick then drives one register bit instead of
+  // the select of the whole bundle, which it reaches too late in the cycle.
+  for (genvar t = 0; t < NumThreads; t++) begin : g_held
+    logic held_clk;
+
+    dsc_clock_gate u_held_gate (
+        .clk        (clk),
+        .enable     (cand_any[t]),
+        .test_enable(1'b0),
+        .gated_clk  (held_clk)
+    );
+
+    logic                           trace;
+    ctx_t                           ctx;
+    bundle_lane_t [BundleWidth-1:0] lane;
+    logic         [            2:0] count;
+    logic         [            2:0] int_dsts;
+    logic         [            2:0] fp_dsts;
+
+    always_ff @(posedge held_clk) begin
+      trace    <= cand_trace[t];
+      ctx      <= cand_ctx[t];
+      lane     <= cand_lane[t];
+      count    <= cand_count[t];
+      int_dsts <= cand_need[t].int_dsts;
+      fp_dsts  <= cand_need[t].fp_dsts;
     end
+
+    assign held_trace[t]    = trace;
+    assign held_ctx[t]      = ctx;
+    assign held_lane[t]     = lane;
+    assign held_count[t]    = count;
+    assign held_int_dsts[t] = int_dsts;
+    assign held_fp_dsts[t]  = fp_dsts;
   end
+
+  assign bundle_trace    = held_trace[bundle_thread];
+  assign bundle_ctx      = held_ctx[bundle_thread];
+  assign bundle_lane     = held_lane[bundle_thread];
+  assign bundle_count    = held_count[bundle_thread];
+  assign bundle_int_dsts = held_int_dsts[bundle_thread];
+  assign bundle_fp_dsts  = held_fp_dsts[bundle_thread];
 
   assign bundle_if.valid    = bundle_valid;
   assign bundle_if.thread   = bundle_thread;

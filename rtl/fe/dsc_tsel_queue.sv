@@ -35,6 +35,7 @@ module dsc_tsel_queue
     output bundle_lane_t [BundleWidth-1:0] cand_lane,
     output bundle_need_t                   cand_need,
     output bundle_need_t [BundleWidth-1:0] cand_prefix,
+    output logic                           cand_any,
 
     output logic [1:0] lines_free
 );
@@ -329,6 +330,7 @@ module dsc_tsel_queue
   end
 
   assign cand_valid = first_valid && lane_in[0];
+  assign cand_any   = first_valid;
   assign cand_trace = first.trace;
   assign cand_ctx   = first.ctx;
 
@@ -386,9 +388,9 @@ module dsc_tsel_queue
     end
   end
 
-  // A line used up by the bypass in its arrival cycle is not written
-  assign write_en = group_in
-      || (line_in && !((count == '0) && pop_first) && !((int'(count) == 1) && pop_second));
+  // A line used up by the bypass in its arrival cycle is still written, beyond
+  // the queue's count, so that the write does not wait for the select
+  assign write_en = group_in || line_in;
 
   for (genvar e = 0; e < Entries; e++) begin : g_entry
     entry_t data;

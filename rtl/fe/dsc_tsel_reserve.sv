@@ -11,7 +11,7 @@ module dsc_tsel_reserve
     // Candidate bundle of each thread, and the needs of its first k+1 lanes
     input bundle_need_t [NumThreads-1:0] cand_need,
     input bundle_need_t [NumThreads-1:0][BundleWidth-1:0] cand_prefix,
-    input logic [NumThreads-1:0][2:0] cand_count,
+    input logic [NumThreads-1:0][BundleWidth-1:0] cand_lanes,
 
     // Bundle selected this cycle, entering R1 next cycle
     input logic    select_valid,
@@ -45,7 +45,7 @@ module dsc_tsel_reserve
   // ===========================================================================
 
   logic    [InFlightStages-1:0] stage_valid;
-  flight_t                      stage       [InFlightStages];
+  flight_t                      stage       [1:InFlightStages-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -55,17 +55,72 @@ module dsc_tsel_reserve
     end
   end
 
+  // Both candidates' needs are registered and R1 keeps the thread, so the
+  // select reaches no wide mux here
+  bundle_need_t [NumThreads-1:0] entered;
+  thread_t                       entered_thread;
+  flight_t                       front_record;
+
   always_ff @(posedge clk) begin
-    stage[0].thread <= select_thread;
-    stage[0].need   <= cand_need[select_thread];
-    for (int s = 1; s < InFlightStages; s++) begin
+    entered        <= cand_need;
+    entered_thread <= select_thread;
+  end
+
+  assign front_record = '{thread: entered_thread, need: entered[entered_thread]};
+
+  always_ff @(posedge clk) begin
+    stage[1] <= front_record;
+    for (int s = 2; s < InFlightStages; s++) begin
       stage[s] <= stage[s-1];
     end
   end
 
-  // Sums per thread, kept in registers: a bundle is added as it enters R1 and
-  // taken off as it leaves D. Tags are popped in R1, so only the bundle in R1
+  // Sums per thread over R2, R3 and D, kept in registers. The bundle in R1 is
+  // added from its stage record, so that the selected bundle reaches no adder
+  // in its select cycle. Tags are popped in R1, so only the bundle in R1
   // counts for them.
+  amount_t [NumThreads-1:0] held_uops;
+  amount_t [NumThreads-1:0] held_muldiv;
+  amount_t [NumThreads-1:0] held_control;
+  amount_t [NumThreads-1:0] held_alu;
+  amount_t [NumThreads-1:0] held_memory;
+  amount_t [NumThreads-1:0] held_fpu;
+  amount_t [NumThreads-1:0] held_loads;
+  amount_t [NumThreads-1:0] held_stores;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_uops    <= '0;
+      held_muldiv  <= '0;
+      held_control <= '0;
+      held_alu     <= '0;
+      held_memory  <= '0;
+      held_fpu     <= '0;
+      held_loads   <= '0;
+      held_stores  <= '0;
+    end else begin
+      for (int t = 0; t < NumThreads; t++) begin
+        // Tags leave the count from R1, so neither record brings them here
+        // verilator lint_off UNUSEDSIGNAL
+        bundle_need_t enter;
+        bundle_need_t leave;
+        // verilator lint_on UNUSEDSIGNAL
+        enter = (stage_valid[0] && (front_record.thread == thread_t'(t))) ? front_record.need : '0;
+        leave = (stage_valid[InFlightStages-1] && (stage[InFlightStages-1].thread == thread_t'(t)))
+            ? stage[InFlightStages-1].need : '0;
+        held_uops[t]    <= held_uops[t] + amount_t'(enter.uops) - amount_t'(leave.uops);
+        held_muldiv[t]  <= held_muldiv[t] + amount_t'(enter.muldiv) - amount_t'(leave.muldiv);
+        held_control[t] <= held_control[t] + amount_t'(enter.control) - amount_t'(leave.control);
+        held_alu[t]     <= held_alu[t] + amount_t'(enter.alu) - amount_t'(leave.alu);
+        held_memory[t]  <= held_memory[t] + amount_t'(enter.memory) - amount_t'(leave.memory);
+        held_fpu[t]     <= held_fpu[t] + amount_t'(enter.fpu) - amount_t'(leave.fpu);
+        held_loads[t]   <= held_loads[t] + amount_t'(enter.loads) - amount_t'(leave.loads);
+        held_stores[t]  <= held_stores[t] + amount_t'(enter.stores) - amount_t'(leave.stores);
+      end
+    end
+  end
+
+  // In flight from R1 to D
   amount_t [NumThreads-1:0] fly_uops;
   amount_t [NumThreads-1:0] fly_int;
   amount_t [NumThreads-1:0] fly_fp;
@@ -77,46 +132,21 @@ module dsc_tsel_reserve
   amount_t [NumThreads-1:0] fly_loads;
   amount_t [NumThreads-1:0] fly_stores;
 
-  bundle_need_t enter_need;
-  bundle_need_t leave_need;
+  for (genvar t = 0; t < NumThreads; t++) begin : g_fly
+    bundle_need_t front;
 
-  assign enter_need = cand_need[select_thread];
-  assign leave_need = stage[InFlightStages-1].need;
+    assign front = (stage_valid[0] && (front_record.thread == thread_t'(t))) ? front_record.need : '0;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fly_uops    <= '0;
-      fly_int     <= '0;
-      fly_fp      <= '0;
-      fly_muldiv  <= '0;
-      fly_control <= '0;
-      fly_alu     <= '0;
-      fly_memory  <= '0;
-      fly_fpu     <= '0;
-      fly_loads   <= '0;
-      fly_stores  <= '0;
-    end else begin
-      for (int t = 0; t < NumThreads; t++) begin
-        bundle_need_t enter;
-        // Tags leave the count from R1, so the record leaving D brings none
-        // verilator lint_off UNUSEDSIGNAL
-        bundle_need_t leave;
-        // verilator lint_on UNUSEDSIGNAL
-        enter = (select_valid && (select_thread == thread_t'(t))) ? enter_need : '0;
-        leave = (stage_valid[InFlightStages-1] && (stage[InFlightStages-1].thread == thread_t'(t)))
-            ? leave_need : '0;
-        fly_uops[t]    <= fly_uops[t] + amount_t'(enter.uops) - amount_t'(leave.uops);
-        fly_muldiv[t]  <= fly_muldiv[t] + amount_t'(enter.muldiv) - amount_t'(leave.muldiv);
-        fly_control[t] <= fly_control[t] + amount_t'(enter.control) - amount_t'(leave.control);
-        fly_alu[t]     <= fly_alu[t] + amount_t'(enter.alu) - amount_t'(leave.alu);
-        fly_memory[t]  <= fly_memory[t] + amount_t'(enter.memory) - amount_t'(leave.memory);
-        fly_fpu[t]     <= fly_fpu[t] + amount_t'(enter.fpu) - amount_t'(leave.fpu);
-        fly_loads[t]   <= fly_loads[t] + amount_t'(enter.loads) - amount_t'(leave.loads);
-        fly_stores[t]  <= fly_stores[t] + amount_t'(enter.stores) - amount_t'(leave.stores);
-        fly_int[t]     <= amount_t'(enter.int_dsts);
-        fly_fp[t]      <= amount_t'(enter.fp_dsts);
-      end
-    end
+    assign fly_uops[t]    = held_uops[t] + amount_t'(front.uops);
+    assign fly_int[t]     = amount_t'(front.int_dsts);
+    assign fly_fp[t]      = amount_t'(front.fp_dsts);
+    assign fly_muldiv[t]  = held_muldiv[t] + amount_t'(front.muldiv);
+    assign fly_control[t] = held_control[t] + amount_t'(front.control);
+    assign fly_alu[t]     = held_alu[t] + amount_t'(front.alu);
+    assign fly_memory[t]  = held_memory[t] + amount_t'(front.memory);
+    assign fly_fpu[t]     = held_fpu[t] + amount_t'(front.fpu);
+    assign fly_loads[t]   = held_loads[t] + amount_t'(front.loads);
+    assign fly_stores[t]  = held_stores[t] + amount_t'(front.stores);
   end
 
   // ===========================================================================
@@ -206,7 +236,9 @@ module dsc_tsel_reserve
       assign fits_size[k] = rob_ok && sched_ok && (room == '1);
     end
 
-    assign fits[t] = (cand_count[t] != '0) && fits_size[cand_count[t]-3'd1];
+    // Needs grow with the lane count, so the bundle fits when every prefix
+    // that it holds fits; this keeps the lane count off the select
+    assign fits[t] = cand_lanes[t][0] && ((~cand_lanes[t] | fits_size) == '1);
     assign occupancy[t] = amount_t'(avail_if.sched_used[t]) + fly_uops[t];
   end
 
