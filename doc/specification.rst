@@ -763,7 +763,9 @@ Each bank orders its entries with an age matrix written at dispatch, in which a
 lower lane of a bundle is older than a higher one. Each port selects the oldest
 ready entry it can take, over both threads, with the entries of a thread
 demoted by dsc_replay placed after all others. The second port of a bank takes
-the oldest request left after the first port.
+the oldest request left after the first port. A uop squashed in a flush cycle
+can still win select on its port in that cycle. The port then issues nothing,
+and no broadcast, reservation or poison bit is made for it.
 
 An operand comparator is enabled in a cycle in which its entry is valid, its
 operand waits, and a bus of the operand's register class is driven. The
@@ -795,8 +797,10 @@ a load. Each scheduler operand keeps the poison of its producer. The ready table
 keeps, beside each tag's ready bit, the poison of the broadcast that set it, so
 that a uop dispatched during a load's shadow inherits the load's poison. An
 entry selected with nonzero source poison stays allocated until that poison
-clears. A load's entry also stays allocated until its own bit clears, or after
-a miss until its fill.
+clears. A load's entry also stays allocated until its own bit clears. After a
+miss it stays allocated to the end of the cycle in which the late wakeup of its
+destination arrives, and a missed load without a destination leaves its entry
+when its outcome acts.
 
 7.5 Clear and Cancel
 ====================
@@ -825,6 +829,9 @@ On a cancel the following happens in the same cycle:
   broadcast of a cancelled uop, including one due in the cancel cycle itself (a
   multiply selected in t+4 broadcasts in t+6),
 * the bit of every load cancelled by it is freed.
+
+The broadcast and completion cycles reserved by a cancelled uop stay reserved
+and are not given to another uop.
 
 Within one cycle the ready table applies the cancel first, then the clear, then
 the cycle's broadcasts with their poison, then the late wakeups with zero
@@ -973,7 +980,8 @@ thread is flushed from the trapping uop on in every unit, as a full flush
 ====================
 
 A serializing uop (``FuCsr``, ``FuSys``, ``FuAmo``) issues only when its age
-equals the age of the oldest uncommitted uop of its thread. In the cycle it
+equals the age of the oldest uncommitted uop of its thread, from the cycle
+after the first cycle in which it is that uop. In the cycle it
 commits, the thread's younger uops are flushed as for a trap, and the flush port
 gives the next sequential PC as the refetch PC. For mret and sret the
 neighborhood redirects to its own return address. A serializing uop that
@@ -1182,9 +1190,9 @@ Walk                                            dsc_rat, dsc_ckpt, dsc_rob  in d
 Dispatch                                        dsc_disp                    in design
 Wakeup and select                               dsc_sched                   in design
 Speculative load wakeup and poison              dsc_sched, dsc_replay       in design
-Load miss and conflict cancel, replay throttle  dsc_sched, dsc_replay       specified, not yet built
+Load miss and conflict cancel, replay throttle  dsc_sched, dsc_replay       in design
 Commit, traps and serializing uops              dsc_rob                     in design
 Power enables, registers and counters           dsc_pm                      in design
 smt2 build top                                  dsc_top                     in design
-lite build top                                  dsc_top                     specified, not yet built
+lite build top                                  dsc_top                     in design              
 ==============================================  ==========================  ========================

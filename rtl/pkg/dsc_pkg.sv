@@ -99,6 +99,9 @@ package dsc_pkg;
   localparam int LateWakeMinLat  = 7;
   localparam int ReserveDepth    = 8;
 
+  // A cancelled uop is selected again within this many cycles of its operands being ready
+  localparam int ReissueBound    = 2 * (BankEntries - 1) + LatFpu;
+
   // Load-store queue credits per thread
   localparam int LoadCredits     = 24;
   localparam int StoreCredits    = 16;

@@ -210,6 +210,8 @@ module dsc_disp
     SteerFixed
   } steer_e;
 
+  // Steering counts the bundle's lanes without the flush, which only gates the writes
+  logic   [BundleWidth-1:0]      lane_present;
   steer_e [BundleWidth-1:0]      steer;
   logic   [BundleWidth-1:0][1:0] lane_bank;
   logic   [            2:0]      alu_count;
@@ -221,13 +223,14 @@ module dsc_disp
     bank0_count = '0;
     bank1_count = '0;
     for (int lane = 0; lane < BundleWidth; lane++) begin
+      lane_present[lane] = rename_if.valid && rename_if.lane_valid[lane];
       case (rename_if.lane[lane].uop.fu)
         FuAlu:                             steer[lane] = SteerAlu;
         FuMul, FuDiv:                      steer[lane] = SteerBank0;
         FuBr, FuJal, FuJalr, FuCsr, FuSys: steer[lane] = SteerBank1;
         default:                           steer[lane] = SteerFixed;
       endcase
-      if (lane_fire[lane]) begin
+      if (lane_present[lane]) begin
         case (steer[lane])
           SteerAlu:   alu_count = alu_count + 3'd1;
           SteerBank0: bank0_count = bank0_count + 3'd1;
@@ -275,7 +278,7 @@ module dsc_disp
       endcase
       if (steer[lane] == SteerAlu) begin
         lane_bank[lane] = (8'(alu_rank) < alu_to_bank0) ? 2'd0 : 2'd1;
-        if (lane_fire[lane]) begin
+        if (lane_present[lane]) begin
           alu_rank = alu_rank + 3'd1;
         end
       end
@@ -405,16 +408,14 @@ module dsc_disp
   // ===========================================================================
 
   always_comb begin
-    avail_if.rows_free = '0;
-    avail_if.rows_used = '0;
-    for (int row = 0; row < RobRows; row++) begin
-      if (row_free_q[row]) begin
-        avail_if.rows_free = avail_if.rows_free + RobRowWidth'(1);
-      end else begin
-        avail_if.rows_used[row_owner_q[row]] = avail_if.rows_used[row_owner_q[row]]
-            + RobRowWidth'(1);
+    logic [NumThreads-1:0][RobRows-1:0] owned;
+    for (int t = 0; t < NumThreads; t++) begin
+      for (int row = 0; row < RobRows; row++) begin
+        owned[t][row] = !row_free_q[row] && row_owner_q[row] == thread_t'(t);
       end
+      avail_if.rows_used[t] = RobRowWidth'($countones(owned[t]));
     end
+    avail_if.rows_free = RobRowWidth'($countones(row_free_q));
     for (int t = 0; t < NumThreads; t++) begin
       avail_if.tail_slots[t] = tail_valid_q[t] ? 3'd4 - 3'(tail_col_q[t]) : 3'd0;
       avail_if.sched_used[t] = 7'(sched_if.count[0][t]) + 7'(sched_if.count[1][t])

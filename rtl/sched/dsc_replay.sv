@@ -33,6 +33,7 @@ module dsc_replay
   logic    [PoisonWidth-1:0] busy_q;
   thread_t [PoisonWidth-1:0] bit_thread_q;
   age_t    [PoisonWidth-1:0] bit_age_q;
+  poison_t [PoisonWidth-1:0] bit_poison_q;
 
   always_comb begin
     for (int port = 0; port < NumLoadPorts; port++) begin
@@ -49,16 +50,18 @@ module dsc_replay
   end
 
   // ===========================================================================
-  // Squash
+  // Squash and cancel of loads holding a bit
   // ===========================================================================
 
   logic [PoisonWidth-1:0] squashed;
+  logic [PoisonWidth-1:0] cancelled;
 
   always_comb begin
     for (int b = 0; b < PoisonWidth; b++) begin
       squashed[b] = busy_q[b] && flush_if.valid[bit_thread_q[b]]
           && (flush_if.all[bit_thread_q[b]]
           || !age_younger(flush_if.age[bit_thread_q[b]], bit_age_q[b]));
+      cancelled[b] = busy_q[b] && |(bit_poison_q[b] & poison_if.cancel);
     end
   end
 
@@ -77,26 +80,32 @@ module dsc_replay
   // Bits resolved this cycle act in the next one
   poison_t resolved_d;
   poison_t hit_d;
+  poison_t miss_d;
   poison_t resolved_q;
   poison_t hit_q;
+  poison_t miss_q;
 
   always_comb begin
     resolved_d = '0;
     hit_d      = '0;
+    miss_d     = '0;
     for (int port = 0; port < NumLoadPorts; port++) begin
       stage_t last;
       last = pipe_q[port][LoadOutcomeLat-1];
-      if (last.valid && !squashed[last.bit_id]) begin
+      if (last.valid && !squashed[last.bit_id] && !cancelled[last.bit_id]) begin
         resolved_d[last.bit_id] = 1'b1;
         if (ld_resp_valid[port] && ld_resp[port] == LoadHit) begin
           hit_d[last.bit_id] = 1'b1;
+        end
+        if (ld_resp_valid[port] && ld_resp[port] == LoadMiss) begin
+          miss_d[last.bit_id] = 1'b1;
         end
       end
       pipe_d[port][0].valid  = poison_if.load_select[port];
       pipe_d[port][0].bit_id = poison_if.bit_id[port];
       for (int stage = 1; stage < LoadOutcomeLat; stage++) begin
         pipe_d[port][stage] = pipe_q[port][stage-1];
-        if (squashed[pipe_q[port][stage-1].bit_id]) begin
+        if (squashed[pipe_q[port][stage-1].bit_id] || cancelled[pipe_q[port][stage-1].bit_id]) begin
           pipe_d[port][stage].valid = 1'b0;
         end
       end
@@ -108,10 +117,12 @@ module dsc_replay
       pipe_q     <= '0;
       resolved_q <= '0;
       hit_q      <= '0;
+      miss_q     <= '0;
     end else begin
       pipe_q     <= pipe_d;
       resolved_q <= resolved_d;
       hit_q      <= hit_d;
+      miss_q     <= miss_d;
     end
   end
 
@@ -119,11 +130,12 @@ module dsc_replay
   // Allocation and release
   // ===========================================================================
 
+  // A bit is freed when its outcome acts, or when its load is cancelled or squashed
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy_q <= '0;
     end else begin
-      busy_q <= (busy_q & ~resolved_q & ~squashed);
+      busy_q <= busy_q & ~resolved_q & ~squashed & ~cancelled;
       for (int port = 0; port < NumLoadPorts; port++) begin
         if (poison_if.load_select[port]) begin
           busy_q[poison_if.bit_id[port]] <= 1'b1;
@@ -132,11 +144,16 @@ module dsc_replay
     end
   end
 
+  // Source poison of each load, so that a cancel finds the loads it drops
   always_ff @(posedge clk) begin
+    for (int b = 0; b < PoisonWidth; b++) begin
+      bit_poison_q[b] <= bit_poison_q[b] & ~poison_if.clear;
+    end
     for (int port = 0; port < NumLoadPorts; port++) begin
       if (poison_if.load_select[port]) begin
         bit_thread_q[poison_if.bit_id[port]] <= poison_if.load_thread[port];
         bit_age_q[poison_if.bit_id[port]]    <= poison_if.load_age[port];
+        bit_poison_q[poison_if.bit_id[port]] <= poison_if.load_poison[port] & ~poison_if.clear;
       end
     end
   end
@@ -145,9 +162,13 @@ module dsc_replay
   // Poison port
   // ===========================================================================
 
-  // Misses and conflicts are not acted on yet: their bits are freed without a clear
-  assign poison_if.clear  = rst_n ? hit_q : '0;
-  assign poison_if.cancel = '0;
+  assign poison_if.clear = rst_n ? hit_q : '0;
+  assign poison_if.cancel = rst_n ? resolved_q & ~hit_q : '0;
+  assign poison_if.miss = rst_n ? miss_q : '0;
+
+  assign poison_if.clear_next = hit_d;
+  assign poison_if.cancel_next = resolved_d & ~hit_d;
+  assign poison_if.miss_next = miss_d;
 
   // ===========================================================================
   // Replay count and demotion
@@ -167,12 +188,13 @@ module dsc_replay
   assign event_if.replays = replays;
 
   dsc_replay_throttle u_throttle (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .replays  (replays),
-      .threshold(ctrl_if.replay_threshold),
-      .window   (ctrl_if.replay_window),
-      .demote   (poison_if.demote)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .replays    (replays),
+      .threshold  (ctrl_if.replay_threshold),
+      .window     (ctrl_if.replay_window),
+      .demote     (poison_if.demote),
+      .demote_next(poison_if.demote_next)
   );
 
   // ===========================================================================

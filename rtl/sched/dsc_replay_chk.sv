@@ -13,8 +13,10 @@ module dsc_replay_chk
     input poison_id_t    [NumLoadPorts-1:0]                                      bit_id,
     input poison_t                                                               clear,
     input poison_t                                                               cancel,
+    input poison_t                                                               miss,
     input logic          [ PoisonWidth-1:0]                                      busy_q,
     input logic          [ PoisonWidth-1:0]                                      squashed,
+    input logic          [ PoisonWidth-1:0]                                      cancelled,
     input logic          [NumLoadPorts-1:0][LoadOutcomeLat-1:0][PoisonIdWidth:0] pipe,
     input logic          [NumLoadPorts-1:0]                                      ld_resp_valid,
     input load_outcome_e [NumLoadPorts-1:0]                                      ld_resp
@@ -44,12 +46,13 @@ module dsc_replay_chk
     logic live_load;
 
     assign live_load = pipe_valid[port][LoadOutcomeLat-1]
-        && !squashed[pipe_bit[port][LoadOutcomeLat-1]];
+        && !squashed[pipe_bit[port][LoadOutcomeLat-1]]
+        && !cancelled[pipe_bit[port][LoadOutcomeLat-1]];
 
-    a_outcome_hit_only :
+    a_outcome_code :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ld_resp_valid[port] |-> ld_resp[port] == LoadHit)
-    else $error("load miss or conflict on LD%0d: not yet supported", port);
+        ld_resp_valid[port] |-> ld_resp[port] inside {LoadHit, LoadMiss, LoadConflict})
+    else $error("load outcome on LD%0d with an unused code", port);
 
     a_outcome_has_load :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -75,6 +78,10 @@ module dsc_replay_chk
   assert property (@(posedge clk) disable iff (!rst_n) (clear & cancel) == '0)
   else $error("one bit both cleared and cancelled");
 
+  a_miss_cancels :
+  assert property (@(posedge clk) disable iff (!rst_n) (miss & ~cancel) == '0)
+  else $error("missed bit not in the cancel mask");
+
   a_resolved_bits_held :
   assert property (@(posedge clk) disable iff (!rst_n) ((clear | cancel) & ~busy_q) == '0)
   else $error("clear or cancel of a bit that is not allocated");
@@ -94,6 +101,15 @@ module dsc_replay_chk
       end
     end
 
+    // A cancelled or squashed load gives its bit back in that cycle
+    a_dropped_bit_freed :
+    assert property (@(posedge clk) disable iff (!rst_n) cancelled[b] || squashed[b] |=> !busy_q[b])
+    else $error("poison bit %0d of a dropped load not freed", b);
+
+    a_resolved_bit_freed :
+    assert property (@(posedge clk) disable iff (!rst_n) clear[b] || cancel[b] |=> !busy_q[b])
+    else $error("poison bit %0d not freed when its outcome acted", b);
+
     a_bit_returns :
     assert property (@(posedge clk) disable iff (!rst_n) age_q < BitLifeLimit)
     else $error("poison bit %0d held past its outcome", b);
@@ -109,8 +125,10 @@ bind dsc_replay dsc_replay_chk u_chk (
     .bit_id       (poison_if.bit_id),
     .clear        (poison_if.clear),
     .cancel       (poison_if.cancel),
+    .miss         (poison_if.miss),
     .busy_q       (busy_q),
     .squashed     (squashed),
+    .cancelled    (cancelled),
     .pipe         (pipe_q),
     .ld_resp_valid(ld_resp_valid),
     .ld_resp      (ld_resp)

@@ -12,21 +12,27 @@ module dsc_replay_throttle
     input logic [          15:0]      threshold,
     input logic [          15:0]      window,
 
-    output logic [NumThreads-1:0] demote
+    output logic [NumThreads-1:0] demote,
+    output logic [NumThreads-1:0] demote_next
 );
 
   // ===========================================================================
   // Window
   // ===========================================================================
 
+  // Register writes are taken at the start of a window; a length of zero disables demotion
   logic [15:0] cycle_q;
+  logic [15:0] window_q;
+  logic [15:0] threshold_q;
   logic        window_end;
 
-  assign window_end = (window <= 16'd1) || (cycle_q >= window - 16'd1);
+  assign window_end = (window_q <= 16'd1) || (cycle_q >= window_q - 16'd1);
 
   always_ff @(posedge clk) begin
     if (!rst_n || window_end) begin
-      cycle_q <= '0;
+      cycle_q     <= '0;
+      window_q    <= window;
+      threshold_q <= threshold;
     end else begin
       cycle_q <= cycle_q + 16'd1;
     end
@@ -49,17 +55,20 @@ module dsc_replay_throttle
     end
   end
 
+  always_comb begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      demote_next[thread] = rst_n && (window_end ? window_q != '0 && count_d[thread] > threshold_q
+          : demote_q[thread]);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count_q  <= '0;
       demote_q <= '0;
-    end else if (window_end) begin
-      count_q <= '0;
-      for (int thread = 0; thread < NumThreads; thread++) begin
-        demote_q[thread] <= count_d[thread] > threshold;
-      end
     end else begin
-      count_q <= count_d;
+      count_q  <= window_end ? '0 : count_d;
+      demote_q <= demote_next;
     end
   end
 

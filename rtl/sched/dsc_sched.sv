@@ -87,9 +87,10 @@ module dsc_sched
         .wake_valid (bus_valid),
         .wake_tag   (bus_tag),
         .wake_poison(bus_poison),
-        .clear      (poison_if.clear),
-        .cancel     (poison_if.cancel),
-        .demote     (poison_if.demote),
+        .clear_next (poison_if.clear_next),
+        .cancel_next(poison_if.cancel_next),
+        .miss_next  (poison_if.miss_next),
+        .demote_next(poison_if.demote_next),
         .bit_ready  (poison_if.bit_ready),
         .bit_id     (poison_if.bit_id),
         .flush_valid(flush_if.valid),
@@ -177,6 +178,7 @@ module dsc_sched
       poison_if.load_select[port] = iss_valid[PortLd0+port];
       poison_if.load_thread[port] = iss[PortLd0+port].thread;
       poison_if.load_age[port]    = iss[PortLd0+port].age;
+      poison_if.load_poison[port] = iss[PortLd0+port].poison;
     end
   end
 

@@ -10,19 +10,28 @@ module dsc_sched_bank_chk
     input logic clk,
     input logic rst_n,
 
-    input logic    [   Entries-1:0]              valid_q,
-    input logic    [   Entries-1:0]              issued_q,
-    input logic    [   Entries-1:0]              own_valid_q,
-    input logic    [   Entries-1:0][Entries-1:0] older_q,
-    input logic    [           2:0][Entries-1:0] request,
-    input logic    [           2:0][Entries-1:0] grant,
-    input logic    [   Entries-1:0]              written,
-    input logic    [   Entries-1:0]              all_ready,
-    input logic    [   Entries-1:0]              serial_ok,
-    input logic    [   Entries-1:0]              squash,
-    input poison_t [   Entries-1:0]              poison_union,
-    input poison_t                               cancel,
-    input logic    [NumThreads-1:0]              demote
+    input logic    [   Entries-1:0]                     valid_q,
+    input logic    [   Entries-1:0]                     issued_q,
+    input logic    [   Entries-1:0]                     own_valid_q,
+    input logic    [   Entries-1:0]                     fill_q,
+    input logic    [   Entries-1:0]                     cancel_hit,
+    input logic    [   Entries-1:0]                     replay_now,
+    input logic    [   Entries-1:0]                     demoted,
+    input logic    [   Entries-1:0][       Entries-1:0] older_q,
+    input logic    [           2:0][       Entries-1:0] request,
+    input logic    [           2:0][       Entries-1:0] grant,
+    input logic    [   Entries-1:0]                     written,
+    input logic    [   Entries-1:0]                     all_ready,
+    input logic    [   Entries-1:0]                     serial_ok,
+    input logic    [   Entries-1:0]                     squash,
+    input poison_t [   Entries-1:0]                     poison_union,
+    input poison_t                                      cancel,
+    input logic    [NumThreads-1:0]                     demote,
+    input logic    [   Entries-1:0]                     entry_thread,
+    input logic    [NumThreads-1:0][BankIndexWidth-1:0] count,
+    input logic    [   Entries-1:0][       NumSrcs-1:0] src_valid,
+    input logic    [   Entries-1:0][       NumSrcs-1:0] ready_q,
+    input poison_t [   Entries-1:0][       NumSrcs-1:0] poison_q
 );
 
   // Longest wait of a ready entry under oldest-first select
@@ -50,6 +59,28 @@ module dsc_sched_bank_chk
   a_write_free :
   assert property (@(posedge clk) disable iff (!rst_n) (written & valid_q) == '0)
   else $error("write into a valid entry");
+
+  // ===========================================================================
+  // Occupancy
+  // ===========================================================================
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_count
+    a_count_held :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(count[t]) == $countones(
+        valid_q & (t == 0 ? ~entry_thread : entry_thread)
+    ))
+    else $error("occupancy count of thread %0d differs from the entries held", t);
+  end
+
+  // Select reads the operand flops alone, so an absent source must stay ready with no poison
+  for (genvar e = 0; e < Entries; e++) begin : g_absent
+    for (genvar s = 0; s < NumSrcs; s++) begin : g_src
+      a_absent_source_ready :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          valid_q[e] && !src_valid[e][s] |-> ready_q[e][s] && poison_q[e][s] == '0)
+      else $error("entry %0d source %0d is absent but not ready or poisoned", e, s);
+    end
+  end
 
   // ===========================================================================
   // Age order
@@ -83,13 +114,52 @@ module dsc_sched_bank_chk
   for (genvar e = 0; e < Entries; e++) begin : g_entry
     a_held_has_poison :
     assert property (@(posedge clk) disable iff (!rst_n)
-        valid_q[e] && issued_q[e] |-> own_valid_q[e] || poison_union[e] != '0)
+        valid_q[e] && issued_q[e] |-> own_valid_q[e] || fill_q[e] || poison_union[e] != '0)
     else $error("entry %0d held after select with no poison pending", e);
 
-    a_cancel_unsupported :
+    a_no_cancelled_select :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(valid_q[e] && issued_q[e] && |(poison_union[e] & cancel)))
-    else $error("cancel of a selected uop: not yet supported");
+        grant[0][e] || grant[1][e] || grant[2][e] |-> !(|(poison_union[e] & cancel)))
+    else $error("entry %0d selected with a bit cancelled in the same cycle", e);
+
+    a_cancel_returns :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_q[e] && issued_q[e] && cancel_hit[e] && !squash[e] && !written[e]
+        |=> valid_q[e] && !issued_q[e])
+    else $error("cancelled entry %0d did not return to waiting", e);
+
+    a_fill_not_selected :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fill_q[e] |-> !(grant[0][e] || grant[1][e] || grant[2][e]))
+    else $error("missed load in entry %0d selected before its fill", e);
+
+    // A cancelled uop is selected again within the bound once its operands are ready
+    logic        replayed_q;
+    int unsigned replay_wait_q;
+    logic        replay_waiting;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || written[e] || squash[e] || grant[0][e] || grant[1][e] || grant[2][e]) begin
+        replayed_q <= 1'b0;
+      end else if ((valid_q[e] && issued_q[e] && cancel_hit[e]) || replay_now[e]) begin
+        replayed_q <= 1'b1;
+      end
+    end
+
+    assign replay_waiting = replayed_q && valid_q[e] && !issued_q[e] && all_ready[e]
+        && serial_ok[e] && !squash[e] && !demoted[e];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !replay_waiting || grant[0][e] || grant[1][e] || grant[2][e]) begin
+        replay_wait_q <= 0;
+      end else begin
+        replay_wait_q <= replay_wait_q + 1;
+      end
+    end
+
+    a_reissue_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) replay_wait_q < ReissueBound)
+    else $error("cancelled uop in entry %0d not reissued within %0d cycles", e, ReissueBound);
 
     // A ready entry is selected within the window while no thread is demoted
     int unsigned wait_q;
@@ -121,6 +191,10 @@ bind dsc_sched_bank dsc_sched_bank_chk #(
     .valid_q     (valid_q),
     .issued_q    (issued_q),
     .own_valid_q (own_valid_q),
+    .fill_q      (fill_q),
+    .cancel_hit  (cancel_hit),
+    .replay_now  (replay_now),
+    .demoted     (demoted),
     .older_q     (older_q),
     .request     (request),
     .grant       (grant),
@@ -130,5 +204,10 @@ bind dsc_sched_bank dsc_sched_bank_chk #(
     .squash      (squash),
     .poison_union(poison_union),
     .cancel      (cancel),
-    .demote      (demote)
+    .demote      (demote),
+    .entry_thread(entry_thread),
+    .count       (count),
+    .src_valid   (src_valid),
+    .ready_q     (ready_q),
+    .poison_q    (poison_q)
 );

@@ -26,8 +26,30 @@ module dsc_sched_chk
     input age_t [NumThreads-1:0] oldest_age,
 
     input logic       [NumLoadPorts-1:0] bit_ready,
-    input poison_id_t [NumLoadPorts-1:0] bit_id
+    input poison_id_t [NumLoadPorts-1:0] bit_id,
+    input poison_t                       cancel,
+    input poison_t                       clear,
+    input poison_t                       miss,
+    input logic       [  NumThreads-1:0] demote,
+
+    // Copies registered in each bank
+    input poison_t [NumBanks-1:0]                 bank_clear,
+    input poison_t [NumBanks-1:0]                 bank_cancel,
+    input poison_t [NumBanks-1:0]                 bank_miss,
+    input logic    [NumBanks-1:0][NumThreads-1:0] bank_demote
 );
+
+  // ===========================================================================
+  // Bank copies of the poison masks
+  // ===========================================================================
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_copy
+    a_masks_match :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_clear[bank] == clear && bank_cancel[bank] == cancel && bank_miss[bank] == miss
+        && bank_demote[bank] == demote)
+    else $error("bank %0d acts on poison masks or demotion other than those presented", bank);
+  end
 
   // ===========================================================================
   // Shadow reservations
@@ -118,6 +140,11 @@ module dsc_sched_chk
     ))
     else $error("port %0d issued a uop squashed in the same cycle", port);
 
+    a_no_cancelled_issue :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        iss_valid[port] |-> (iss[port].poison & cancel) == '0)
+    else $error("port %0d issued a uop whose poison is cancelled in the same cycle", port);
+
     a_serial_oldest :
     assert property (@(posedge clk) disable iff (!rst_n) iss_valid[port] && is_serializing(
         iss[port].uop.fu
@@ -164,7 +191,8 @@ module dsc_sched_chk
   // Late wakeup
   // ===========================================================================
 
-  // A late wakeup comes no earlier than LateWakeMinLat cycles after its uop's select
+  // A late wakeup, a missed load's fill included, comes no earlier than LateWakeMinLat
+  // cycles after its uop's last select
   longint unsigned cycle_q;
   longint unsigned late_select_q[NumTags];
 
@@ -178,7 +206,9 @@ module dsc_sched_chk
 
   always_ff @(posedge clk) begin
     for (int port = 0; port < NumIssuePorts; port++) begin
-      if (rst_n && iss_valid[port] && late_fu(iss[port].uop.fu) && iss[port].dst_tag.valid) begin
+      if (rst_n && iss_valid[port] && (late_fu(
+              iss[port].uop.fu
+          ) || iss[port].uop.fu == FuLoad) && iss[port].dst_tag.valid) begin
         late_select_q[tag_index(iss[port].dst_tag.tag)] <= cycle_q;
       end
     end
@@ -197,21 +227,43 @@ module dsc_sched_chk
 endmodule
 
 bind dsc_sched dsc_sched_chk u_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .iss_valid   (iss_valid),
-    .iss         (iss),
-    .late_valid  (late_valid),
-    .late        (late),
-    .bus_valid   (bus_valid),
-    .write_valid (sched_if.valid),
-    .write_bank  (sched_if.bank),
-    .count       (sched_if.count),
-    .flush_valid (flush_if.valid),
-    .flush_all   (flush_if.all),
-    .flush_age   (flush_if.age),
+    .clk(clk),
+    .rst_n(rst_n),
+    .iss_valid(iss_valid),
+    .iss(iss),
+    .late_valid(late_valid),
+    .late(late),
+    .bus_valid(bus_valid),
+    .write_valid(sched_if.valid),
+    .write_bank(sched_if.bank),
+    .count(sched_if.count),
+    .flush_valid(flush_if.valid),
+    .flush_all(flush_if.all),
+    .flush_age(flush_if.age),
     .oldest_valid(flush_if.oldest_valid),
-    .oldest_age  (flush_if.oldest_age),
-    .bit_ready   (poison_if.bit_ready),
-    .bit_id      (poison_if.bit_id)
+    .oldest_age(flush_if.oldest_age),
+    .bit_ready(poison_if.bit_ready),
+    .bit_id(poison_if.bit_id),
+    .cancel(poison_if.cancel),
+    .clear(poison_if.clear),
+    .miss(poison_if.miss),
+    .demote(poison_if.demote),
+    .bank_clear({
+      g_bank[3].u_bank.clear, g_bank[2].u_bank.clear, g_bank[1].u_bank.clear, g_bank[0].u_bank.clear
+    }),
+    .bank_cancel({
+      g_bank[3].u_bank.cancel,
+      g_bank[2].u_bank.cancel,
+      g_bank[1].u_bank.cancel,
+      g_bank[0].u_bank.cancel
+    }),
+    .bank_miss({
+      g_bank[3].u_bank.miss, g_bank[2].u_bank.miss, g_bank[1].u_bank.miss, g_bank[0].u_bank.miss
+    }),
+    .bank_demote({
+      g_bank[3].u_bank.demote,
+      g_bank[2].u_bank.demote,
+      g_bank[1].u_bank.demote,
+      g_bank[0].u_bank.demote
+    })
 );

@@ -279,6 +279,12 @@ module dsc_top
   assign poison_link.bit_ready   = '0;
   assign poison_link.bit_id      = '0;
   assign poison_link.demote      = '0;
+  assign poison_link.load_poison = '0;
+  assign poison_link.miss        = '0;
+  assign poison_link.clear_next  = '0;
+  assign poison_link.cancel_next = '0;
+  assign poison_link.miss_next   = '0;
+  assign poison_link.demote_next = '0;
 
   // ===========================================================================
   // Reorder buffer and commit

@@ -478,6 +478,7 @@ module tb_dsc_disp;
   bit       directed_bus;
   ptag_t    directed_bus_tag;
   poison_t  directed_bus_poison;
+  int       directed_late_tag;
   poison_t  directed_cancel;
   poison_t  directed_clear;
 
@@ -598,6 +599,12 @@ module tb_dsc_disp;
       m.bus_tag[0] = directed_bus_tag;
       m.bus_poison[0] = directed_bus_poison;
     end
+    if (directed && directed_late_tag >= 0) begin
+      m.bus_valid[NumIssuePorts] = 1'b1;
+      m.bus_tag[NumIssuePorts] = '0;
+      m.bus_tag[NumIssuePorts].idx = PregIndexWidth'(directed_late_tag);
+      m.bus_poison[NumIssuePorts] = '0;
+    end
 
     // Scheduler occupancy drains at random
     if (random_on) begin
@@ -685,6 +692,9 @@ module tb_dsc_disp;
     end
   endfunction
 
+  // Scheduler writes as presented in the last step, before its clock edge
+  sched_write_t [BundleWidth-1:0] seen_entry;
+
   task automatic step();
     @(negedge clk);
     rst_n = rst_next;
@@ -720,6 +730,7 @@ module tb_dsc_disp;
     m.expect_cycle();
     #1;
     compare();
+    seen_entry = sched_bus.entry;
     @(posedge clk);
     m.update();
     if (m.fire) begin
@@ -764,8 +775,10 @@ module tb_dsc_disp;
   endfunction
 
   task automatic send(thread_t t, ren_uop_t lanes[$], bit bus = 1'b0, int bus_tag = 0,
-                      poison_t bus_poison = '0, poison_t cancel = '0, poison_t clear = '0);
+                      poison_t bus_poison = '0, poison_t cancel = '0, poison_t clear = '0,
+                      int late_tag = -1);
     directed = 1'b1;
+    directed_late_tag = late_tag;
     directed_thread = t;
     directed_lanes = lanes.size();
     foreach (lanes[l]) directed_lane[l] = lanes[l];
@@ -808,6 +821,64 @@ module tb_dsc_disp;
       m.fail("clear did not act on a read in its cycle");
   endtask
 
+  function automatic bit read_is(int lane, int s, bit ready, poison_t poison);
+    return seen_entry[lane].src_ready[s] === ready && seen_entry[lane].src_poison[s] === poison;
+  endfunction
+
+  // A consumer dispatched at t+4 reads the load's tag ready with its poison, never a plain
+  // ready bit, and the cancel at t+6 makes the tag busy until the fill at t+7
+  task automatic case_stale_ready();
+    ren_uop_t b[$];
+    b = '{uop(FuLoad, 80, 1, -1)};
+    send(0, b);
+    b = '{uop(FuAlu, 81, 1, -1)};
+    send(0, b);
+    b = '{uop(FuAlu, 83, 80, -1)};
+    send(0, b, 1'b1, 80, 16'h0004);
+    if (!read_is(0, 0, 1'b1, 16'h0004)) m.fail("stale ready: t+2 read without the load's poison");
+    b = '{uop(FuAlu, 84, 1, -1)};
+    send(0, b);
+    b = '{uop(FuAlu, 85, 80, -1)};
+    send(0, b);
+    if (!read_is(0, 0, 1'b1, 16'h0004)) m.fail("stale ready: t+4 read a plain ready bit");
+    b = '{uop(FuAlu, 86, 1, -1)};
+    send(0, b);
+    b = '{uop(FuAlu, 87, 80, -1)};
+    send(0, b, 1'b0, 0, '0, 16'h0004);
+    if (!read_is(0, 0, 1'b0, '0)) m.fail("stale ready: t+6 read ready in the cancel cycle");
+    b = '{uop(FuAlu, 88, 80, -1)};
+    send(0, b, 1'b0, 0, '0, '0, '0, 80);
+    if (!read_is(0, 0, 1'b1, '0)) m.fail("stale ready: the fill's late wakeup not seen at t+7");
+    b = '{uop(FuAlu, 89, 80, -1)};
+    send(0, b);
+    if (!read_is(0, 0, 1'b1, '0)) m.fail("stale ready: table lost the fill");
+  endtask
+
+  // Within a cycle the ready table takes the cancel, the clear, the broadcasts, then late wakeups
+  task automatic case_table_order();
+    ren_uop_t b[$];
+    b = '{uop(FuLoad, 90, 1, -1), uop(FuLoad, 91, 1, -1)};
+    send(1, b);
+    b = '{uop(FuAlu, 92, 1, -1)};
+    send(1, b, 1'b1, 90, 16'h0010);
+    b = '{uop(FuAlu, 93, 1, -1)};
+    send(1, b, 1'b1, 91, 16'h0040);
+    // Cancel of the old poison and a new broadcast of the same tag: the broadcast wins
+    b = '{uop(FuAlu, 94, 90, -1)};
+    send(1, b, 1'b1, 90, 16'h0020, 16'h0010);
+    if (!read_is(0, 0, 1'b1, 16'h0020)) m.fail("order: broadcast did not follow the cancel");
+    b = '{uop(FuAlu, 95, 90, -1)};
+    send(1, b);
+    if (!read_is(0, 0, 1'b1, 16'h0020)) m.fail("order: table did not keep the new broadcast");
+    // A broadcast with poison and a late wakeup of one tag: the late wakeup comes last
+    b = '{uop(FuAlu, 96, 91, -1)};
+    send(1, b, 1'b1, 91, 16'h0080, '0, '0, 91);
+    if (!read_is(0, 0, 1'b1, '0)) m.fail("order: late wakeup did not come last");
+    b = '{uop(FuAlu, 97, 91, -1)};
+    send(1, b, 1'b0, 0, '0, 16'h0080);
+    if (!read_is(0, 0, 1'b1, '0)) m.fail("order: late wakeup's zero poison was cancelled");
+  endtask
+
   // A destination read by a younger lane of its own bundle is not ready
   task automatic case_in_bundle();
     ren_uop_t b[$];
@@ -831,6 +902,7 @@ module tb_dsc_disp;
     m.count = '0;
     random_on = 1'b0;
     directed = 1'b0;
+    directed_late_tag = -1;
     recent_count = 0;
     m.reset_state();
     apply_reset(3);
@@ -843,6 +915,8 @@ module tb_dsc_disp;
     end
     case_speculative_broadcast();
     case_in_bundle();
+    case_stale_ready();
+    case_table_order();
 
     random_on = 1'b1;
     for (int k = 0; k < RandomCycles; k++) begin

@@ -9,8 +9,9 @@ module tb_dsc_sched;
   // Clock, reset and design
   // ===========================================================================
 
-  localparam int MaxCycles = 40000;
-  localparam int RandomCycles = 8000;
+  localparam int MaxCycles = 60000;
+  localparam int RandomCycles = 4000;
+  localparam int ChaseCycles = 4000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -56,6 +57,8 @@ module tb_dsc_sched;
     logic [NumLateLanes-1:0] late_valid_v;
     late_wake_t [NumLateLanes-1:0] late_v;
     poison_t out_clear;
+    poison_t out_cancel;
+    poison_t out_miss;
     logic [NumLoadPorts-1:0] out_bit_ready;
     poison_id_t [NumLoadPorts-1:0] out_bit_id;
     logic [NumThreads-1:0] out_flush_valid;
@@ -163,6 +166,9 @@ module tb_dsc_sched;
       bit        issued;
       bit        own_valid;
       int        own_bit;
+      bit        fill;
+      bit        replayed;
+      bit        oldest;
     } entry_t;
 
     typedef struct {
@@ -179,13 +185,18 @@ module tb_dsc_sched;
       thread_t thread;
       age_t    age;
       ptag_t   tag;
+      poison_t poison;
     } late_t;
 
+    // Outcome of a load: 0 hit, 1 miss, 2 conflict
     typedef struct {
       longint  due;
       int      bit_id;
       thread_t thread;
       age_t    age;
+      poison_t poison;
+      int      outcome;
+      int      rob_id;
     } load_t;
 
     typedef struct {
@@ -225,10 +236,36 @@ module tb_dsc_sched;
 
     // Per-cycle inputs and expectations
     poison_t       cur_clear;
+    poison_t       cur_cancel;
+    poison_t       cur_miss;
+
+    // Load outcomes: random rates in percent, or forced once per ROB id
+    int            miss_rate;
+    int            conflict_rate;
+    int            forced_outcome[int];
+    int            miss_count;
+    int            conflict_count;
+    int            replay_count;
+    int            fill_count;
+    int            killed_count;
+    int            dropped_loads;
+    longint        issue_log[int][$];
+    int            load_bit_log[int][$];
+    longint        bcast_log[int][$];
+    bit            chase_on;
+    ptag_ref_t     chase_dst[NumThreads];
     logic    [1:0] cur_fvalid;
     logic    [1:0] cur_fall;
     age_t          cur_fage              [   NumThreads];
     logic    [1:0] cur_demote;
+
+    // Masks and demotion announced one cycle ahead, as the replay unit gives them to the banks
+    logic    [1:0] next_demote;
+    poison_t       next_clear;
+    poison_t       next_cancel;
+    poison_t       next_miss;
+    bit            prev_rst;
+    logic    [1:0] next_demote_held;
     logic    [1:0] cur_head_valid;
     age_t          cur_head_age          [   NumThreads];
 
@@ -283,20 +320,23 @@ module tb_dsc_sched;
       return p;
     endfunction
 
+    // A load whose own bit conflicts this cycle waits again and can be selected at once
+    function automatic bit replay_now(int i);
+      return ents[i].own_valid && cur_cancel[ents[i].own_bit] && !cur_miss[ents[i].own_bit];
+    endfunction
+
     function automatic bit eligible(int i, int port);
       fu_e fu = ents[i].fu;
-      if (ents[i].bank != port_bank(port) || ents[i].issued || !all_ready(i)) return 1'b0;
+      if (ents[i].bank != port_bank(port) || !all_ready(i)) return 1'b0;
+      if (ents[i].issued && !replay_now(i)) return 1'b0;
+      if ((union_poison(i) & cur_cancel) != '0) return 1'b0;
       if (!port_takes(port, fu)) return 1'b0;
       if (!late_fu(fu)) begin
         if (bcast_busy[port].exists(cyc + bcast_at(fu))) return 1'b0;
         if (comp_busy[port].exists(cyc + comp_at(fu))) return 1'b0;
       end
-      if (serial_fu(
-              fu
-          ) && !(cur_head_valid[ents[i].thread] && cur_head_age[ents[i].thread] == ents[i].age))
-        return 1'b0;
-      if (squashes(cur_fvalid, cur_fall, cur_fage[0], cur_fage[1], ents[i].thread, ents[i].age))
-        return 1'b0;
+      // A serializing uop issues from the cycle after it was seen as its thread's oldest
+      if (serial_fu(fu) && !ents[i].oldest) return 1'b0;
       if (!rst) return 1'b0;
       return 1'b1;
     endfunction
@@ -326,8 +366,14 @@ module tb_dsc_sched;
           if (taken.exists(i) || !eligible(i, port)) continue;
           if (best < 0 || goes_first(i, best)) best = i;
         end
+        // A squashed winner keeps its port idle in the flush cycle
+        if (best >= 0) taken[best] = 1'b1;
+        if (best >= 0 && squashes(
+                cur_fvalid, cur_fall, cur_fage[0], cur_fage[1], ents[best].thread, ents[best].age
+            )) begin
+          best = -1;
+        end
         if (best >= 0) begin
-          taken[best] = 1'b1;
           sel_entry[port] = best;
           sel_poison[port] = union_poison(best) & ~cur_clear;
           if (port == 4 || port == 5) sel_bit[port] = free_bit(port - 4);
@@ -348,7 +394,7 @@ module tb_dsc_sched;
         end
       end
       foreach (bcasts[k]) begin
-        if (bcasts[k].due == cyc && rst && !squashes(
+        if (bcasts[k].due == cyc && rst && (bcasts[k].poison & cur_cancel) == '0 && !squashes(
                 cur_fvalid, cur_fall, cur_fage[0], cur_fage[1], bcasts[k].thread, bcasts[k].age
             )) begin
           if (exp_bus_valid[bcasts[k].port])
@@ -448,7 +494,7 @@ module tb_dsc_sched;
     // ===========================================================================
 
     function automatic bit has_pending(int i);
-      if (ents[i].own_valid) return 1'b1;
+      if (ents[i].own_valid || ents[i].fill) return 1'b1;
       for (int s = 0; s < NumSrcs; s++) begin
         if (ents[i].src[s].valid && ents[i].poison[s] != '0) return 1'b1;
       end
@@ -487,6 +533,46 @@ module tb_dsc_sched;
       end
       exp_comparators_valid = rst;
 
+      // Cancel: entries holding a cancelled bit wait again with those operands not ready
+      if (rst && cur_cancel != '0) begin
+        foreach (ents[i]) begin
+          bit hit = (union_poison(i) & cur_cancel) != '0;
+          if (hit) begin
+            if (ents[i].issued) begin
+              ents[i].replayed = 1'b1;
+              replay_count++;
+            end
+            ents[i].issued    = 1'b0;
+            ents[i].own_valid = 1'b0;
+            for (int s = 0; s < NumSrcs; s++) begin
+              if (ents[i].ready[s] && (ents[i].poison[s] & cur_cancel) != '0) begin
+                ents[i].ready[s]  = 1'b0;
+                ents[i].poison[s] = '0;
+              end
+            end
+          end
+          if (ents[i].own_valid && cur_cancel[ents[i].own_bit]) begin
+            ents[i].own_valid = 1'b0;
+            if (cur_miss[ents[i].own_bit]) begin
+              if (ents[i].dst.valid) begin
+                ents[i].fill = 1'b1;
+                lates.push_back('{cyc + 1 + longint'($urandom_range(0, late_spread)),
+                                ents[i].thread, ents[i].age, ents[i].dst.tag, '0});
+              end
+            end else begin
+              ents[i].issued   = 1'b0;
+              ents[i].replayed = 1'b1;
+            end
+          end
+        end
+        foreach (tag_ready[tag]) begin
+          if (tag_ready[tag] && (tag_poison[tag] & cur_cancel) != '0) begin
+            tag_ready[tag]  = 1'b0;
+            tag_poison[tag] = '0;
+          end
+        end
+      end
+
       // Selected uops reserve their port and start their results
       for (int port = 0; port < NumIssuePorts; port++) begin
         int i = sel_entry[port];
@@ -496,16 +582,30 @@ module tb_dsc_sched;
         fu = ents[i].fu;
         own = '0;
         issued_at[ents[i].rob_id] = cyc;
+        issue_log[ents[i].rob_id].push_back(cyc);
+        if (port == 4 || port == 5) load_bit_log[ents[i].rob_id].push_back(sel_bit[port]);
         issue_count++;
         issued_port[ents[i].rob_id] = port;
         ents[i].issued = 1'b1;
+        ents[i].replayed = 1'b0;
         if (port == 4 || port == 5 || sel_poison[port] != '0) held_count++;
         if (port == 4 || port == 5) begin
+          int outcome = 0;
+          int pick = $urandom_range(0, 99);
+          if (forced_outcome.exists(ents[i].rob_id)) begin
+            outcome = forced_outcome[ents[i].rob_id];
+            forced_outcome.delete(ents[i].rob_id);
+          end else if (pick < miss_rate) begin
+            outcome = 1;
+          end else if (pick < miss_rate + conflict_rate) begin
+            outcome = 2;
+          end
           ents[i].own_valid = 1'b1;
           ents[i].own_bit = sel_bit[port];
           own[sel_bit[port]] = 1'b1;
           bit_busy[sel_bit[port]] = 1'b1;
-          loads.push_back('{cyc + 6, sel_bit[port], ents[i].thread, ents[i].age});
+          loads.push_back('{cyc + 6, sel_bit[port], ents[i].thread, ents[i].age, sel_poison[port],
+                          outcome, int'(ents[i].rob_id)});
         end
         if (!late_fu(fu)) begin
           bcast_busy[port][cyc+bcast_at(fu)] = 1'b1;
@@ -515,7 +615,7 @@ module tb_dsc_sched;
                              ents[i].dst.tag, sel_poison[port] | own});
         end else if (ents[i].dst.valid) begin
           lates.push_back('{cyc + 7 + longint'($urandom_range(0, late_spread)), ents[i].thread,
-                          ents[i].age, ents[i].dst.tag});
+                          ents[i].age, ents[i].dst.tag, sel_poison[port]});
         end
       end
 
@@ -535,6 +635,15 @@ module tb_dsc_sched;
           ents[i].poison[s] &= ~cur_clear;
         end
         if (ents[i].own_valid && cur_clear[ents[i].own_bit]) ents[i].own_valid = 1'b0;
+        if (ents[i].fill) begin
+          for (int lane = 0; lane < NumLateLanes; lane++) begin
+            if (exp_bus_valid[NumIssuePorts+lane] && exp_bus_tag[NumIssuePorts+lane]
+                == ents[i].dst.tag) begin
+              ents[i].fill = 1'b0;
+              fill_count++;
+            end
+          end
+        end
       end
 
       // Release and squash
@@ -561,9 +670,12 @@ module tb_dsc_sched;
       end
       for (int tag = 0; tag < NumTags; tag++) tag_poison[tag] &= ~cur_clear;
 
-      // Bits whose clear acted this cycle are free from the next
+      // Bits whose outcome acted this cycle are free from the next
       for (int b = 0; b < PoisonWidth; b++) begin
-        if (cur_clear[b]) bit_busy[b] = 1'b0;
+        if (cur_clear[b] || cur_cancel[b]) bit_busy[b] = 1'b0;
+      end
+      for (int b = 0; b < NumWakeBuses; b++) begin
+        if (exp_bus_valid[b]) bcast_log[tag_slot(exp_bus_tag[b])].push_back(cyc);
       end
 
       // Pending work of squashed uops
@@ -572,25 +684,31 @@ module tb_dsc_sched;
         late_t  lkept [$];
         load_t  ldkept[$];
         foreach (bcasts[k]) begin
-          if (bcasts[k].due > cyc && rst && !squashes(
+          if (bcasts[k].due > cyc && (bcasts[k].poison & cur_cancel) != '0) killed_count++;
+          if (bcasts[k].due > cyc && rst && (bcasts[k].poison & cur_cancel) == '0 && !squashes(
                   cur_fvalid, cur_fall, cur_fage[0], cur_fage[1], bcasts[k].thread, bcasts[k].age
               ))
             bkept.push_back(bcasts[k]);
-          else if (bcasts[k].due > cyc) tag_inflight[tag_slot(bcasts[k].tag)] = 1'b0;
         end
         foreach (lates[k]) begin
-          if (lates[k].due >= cyc + 1 && rst && !squashes(
+          lates[k].poison &= ~cur_clear;
+          if (lates[k].due >= cyc + 1 && rst && (lates[k].poison & cur_cancel) == '0 && !squashes(
                   cur_fvalid, cur_fall, cur_fage[0], cur_fage[1], lates[k].thread, lates[k].age
               ))
             lkept.push_back(lates[k]);
-          else if (lates[k].due >= cyc + 1) tag_inflight[tag_slot(lates[k].tag)] = 1'b0;
         end
+        // A load dropped by a cancel or a squash gives its bit back in that cycle
         foreach (loads[k]) begin
-          if (loads[k].due > cyc && rst && !squashes(
+          bit dropped = (loads[k].poison & cur_cancel) != '0;
+          loads[k].poison &= ~cur_clear;
+          if (loads[k].due > cyc && rst && !dropped && !squashes(
                   cur_fvalid, cur_fall, cur_fage[0], cur_fage[1], loads[k].thread, loads[k].age
               ))
             ldkept.push_back(loads[k]);
-          else if (loads[k].due > cyc) bit_busy[loads[k].bit_id] = 1'b0;
+          else if (loads[k].due > cyc) begin
+            bit_busy[loads[k].bit_id] = 1'b0;
+            if (dropped) dropped_loads++;
+          end
         end
         bcasts = bkept;
         lates  = lkept;
@@ -613,6 +731,9 @@ module tb_dsc_sched;
         e.issued    = 1'b0;
         e.own_valid = 1'b0;
         e.own_bit   = 0;
+        e.fill      = 1'b0;
+        e.replayed  = 1'b0;
+        e.oldest    = 1'b0;
         for (int s = 0; s < NumSrcs; s++) begin
           e.src[s]    = writes[w].payload.src_tag[s];
           e.ready[s]  = writes[w].src_ready[s];
@@ -625,6 +746,16 @@ module tb_dsc_sched;
           tag_inflight[tag_slot(e.dst.tag)] = 1'b1;
         end
       end
+
+      foreach (ents[i]) begin
+        ents[i].oldest = cur_head_valid[ents[i].thread] && cur_head_age[ents[i].thread] == ents[i].age;
+      end
+
+      // A tag stays allocated while any uop that writes it is held or has a result pending
+      foreach (tag_inflight[tag]) tag_inflight[tag] = 1'b0;
+      foreach (ents[i]) if (ents[i].dst.valid) tag_inflight[tag_slot(ents[i].dst.tag)] = 1'b1;
+      foreach (bcasts[k]) tag_inflight[tag_slot(bcasts[k].tag)] = 1'b1;
+      foreach (lates[k]) tag_inflight[tag_slot(lates[k].tag)] = 1'b1;
 
       // Commit in order per thread
       for (int t = 0; t < NumThreads; t++) begin
@@ -687,12 +818,14 @@ module tb_dsc_sched;
     function automatic void forget_recent(thread_t thread);
       recent_count[thread][0] = 0;
       recent_count[thread][1] = 0;
+      chase_dst[thread] = '0;
     endfunction
 
     function automatic plan_t random_plan(thread_t thread);
       model_c::plan_t p;
       int pick = $urandom_range(0, 99);
       bit fp_dst;
+      if (chase_on && $urandom_range(0, 99) < 35) pick = 60;
       if (pick < 40) p.fu = FuAlu;
       else if (pick < 48) p.fu = FuMul;
       else if (pick < 50) p.fu = FuDiv;
@@ -717,6 +850,12 @@ module tb_dsc_sched;
       p.dst = '0;
       if (!(p.fu inside {FuBr, FuStore, FuSys}) && $urandom_range(0, 9) < 9) begin
         p.dst = alloc_dst(thread, fp_dst);
+      end
+      // Pointer chasing: each load takes its address from the previous load
+      if (chase_on && p.fu == FuLoad) begin
+        if (chase_dst[thread].valid) p.src[0] = chase_dst[thread];
+        if (!p.dst.valid) p.dst = alloc_dst(thread, 1'b0);
+        if (!p.dst.tag.fp) chase_dst[thread] = p.dst;
       end
       return p;
     endfunction
@@ -792,8 +931,9 @@ module tb_dsc_sched;
             w.src_ready[s]  = 1'b1;
             w.src_poison[s] = bus_p;
           end else begin
-            w.src_ready[s]  = tag_ready[slot];
-            w.src_poison[s] = tag_ready[slot] ? tag_poison[slot] & ~cur_clear : '0;
+            bit live = tag_ready[slot] && (tag_poison[slot] & cur_cancel) == '0;
+            w.src_ready[s]  = live;
+            w.src_poison[s] = live ? tag_poison[slot] & ~cur_clear : '0;
           end
         end
         writes.push_back(w);
@@ -838,11 +978,34 @@ module tb_dsc_sched;
         else cur_fage[t] = robq[t][$urandom_range(0, robq[t].size()-1)].age;
       end
 
-      // Clears of loads selected six cycles ago
-      cur_clear = '0;
+      // Masks acting now were announced last cycle
+      cur_clear  = (rst && prev_rst) ? next_clear : '0;
+      cur_cancel = (rst && prev_rst) ? next_cancel : '0;
+      cur_miss   = (rst && prev_rst) ? next_miss : '0;
+      cur_demote = prev_rst ? next_demote_held : '0;
+      next_demote_held = next_demote;
+      miss_count += $countones(cur_miss);
+      conflict_count += $countones(cur_cancel & ~cur_miss);
+
+      // Outcomes presented now act next cycle, except those of loads dropped or squashed now
+      next_clear  = '0;
+      next_cancel = '0;
+      next_miss   = '0;
       foreach (loads[k]) begin
-        if (loads[k].due == cyc) cur_clear[loads[k].bit_id] = 1'b1;
+        if (loads[k].due == cyc + 1 && rst && (loads[k].poison & cur_cancel) == '0 && !squashes(
+                cur_fvalid, cur_fall, cur_fage[0], cur_fage[1], loads[k].thread, loads[k].age
+            )) begin
+          case (loads[k].outcome)
+            0: next_clear[loads[k].bit_id] = 1'b1;
+            1: begin
+              next_cancel[loads[k].bit_id] = 1'b1;
+              next_miss[loads[k].bit_id]   = 1'b1;
+            end
+            default: next_cancel[loads[k].bit_id] = 1'b1;
+          endcase
+        end
       end
+      prev_rst = rst;
 
       // Oldest uop per thread, as the ROB shows it
       for (int t = 0; t < NumThreads; t++) begin
@@ -869,7 +1032,9 @@ module tb_dsc_sched;
       end
 
       // Poison port as replay would drive it
-      out_clear = cur_clear;
+      out_clear  = cur_clear;
+      out_cancel = cur_cancel;
+      out_miss   = cur_miss;
 
 
       for (int port = 0; port < NumLoadPorts; port++) begin
@@ -961,8 +1126,13 @@ module tb_dsc_sched;
     late_valid             = m.late_valid_v;
     late                   = m.late_v;
     poison_bus.clear       = m.out_clear;
-    poison_bus.cancel      = '0;
+    poison_bus.cancel      = m.out_cancel;
+    poison_bus.miss        = m.out_miss;
     poison_bus.demote      = m.cur_demote;
+    poison_bus.clear_next  = m.next_clear;
+    poison_bus.cancel_next = m.next_cancel;
+    poison_bus.miss_next   = m.next_miss;
+    poison_bus.demote_next = m.next_demote;
     poison_bus.bit_ready   = m.out_bit_ready;
     poison_bus.bit_id      = m.out_bit_id;
     flush_bus.valid        = m.out_flush_valid;
@@ -1088,7 +1258,7 @@ module tb_dsc_sched;
     int older;
     int younger;
     // Both wait on one late wakeup, so they become ready together
-    m.cur_demote = demote_older ? 2'b10 : 2'b00;
+    m.next_demote = demote_older ? 2'b10 : 2'b00;
     m.plans[1].push_back(plan(FuDiv, 0, tref(160), tref(129), NoTag));
     repeat (2) step();
     older = m.rob_next;
@@ -1104,7 +1274,7 @@ module tb_dsc_sched;
     end else if (demote_older && m.issued_at[younger] != m.issued_at[older] - 1) begin
       m.fail("demote: the demoted thread's branch went first");
     end
-    m.cur_demote = 2'b00;
+    m.next_demote = 2'b00;
   endtask
 
   // Squash by age leaves older uops of the thread and all of the other thread
@@ -1177,6 +1347,155 @@ module tb_dsc_sched;
     if (m.issued_at[use_id] != t + LatLoad) m.fail("poison: use not selected at t+3");
   endtask
 
+
+  // ===========================================================================
+  // Miss and conflict cases
+  // ===========================================================================
+
+  function automatic int issues_of(int id);
+    return m.issue_log.exists(id) ? m.issue_log[id].size() : 0;
+  endfunction
+
+  function automatic longint issue_at(int id, int k);
+    return (m.issue_log.exists(id) && m.issue_log[id].size() > k) ? m.issue_log[id][k] : -1;
+  endfunction
+
+  function automatic bit bcast_in(int tag_idx, longint when);
+    int slot = tag_idx;
+    if (!m.bcast_log.exists(slot)) return 1'b0;
+    foreach (m.bcast_log[slot][k]) if (m.bcast_log[slot][k] == when) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A multiply selected at t+4 in a load's shadow has its broadcast due at t+6 killed
+  task automatic case_cancel_reserved(int outcome);
+    int load_id;
+    int alu_id;
+    int mul_id;
+    int use_id;
+    longint t;
+    m.late_spread = 0;
+    load_id = m.rob_next;
+    m.forced_outcome[load_id] = outcome;
+    m.plans[0].push_back(plan(FuLoad, 2, tref(90), tref(1), NoTag));
+    alu_id = m.rob_next + 1;
+    m.plans[0].push_back(plan(FuAlu, 0, tref(91), tref(90), NoTag));
+    mul_id = m.rob_next + 2;
+    m.plans[0].push_back(plan(FuMul, 0, tref(92), tref(91), NoTag));
+    use_id = m.rob_next + 3;
+    m.plans[0].push_back(plan(FuAlu, 1, tref(93), tref(92), NoTag));
+    repeat (30) step();
+    t = issue_at(load_id, 0);
+    if (t < 0 || issue_at(alu_id, 0) != t + 3 || issue_at(mul_id, 0) != t + 4) begin
+      m.fail($sformatf("cancel reserved: shadow not formed (load %0d alu %0d mul %0d)", t,
+                       issue_at(alu_id, 0), issue_at(mul_id, 0)));
+      return;
+    end
+    if (bcast_in(92, t + 6)) m.fail("cancel reserved: cancelled multiply broadcast at t+6");
+    if (issues_of(alu_id) != 2 || issues_of(mul_id) != 2)
+      m.fail("cancel reserved: shadow uops not reissued once");
+    if (outcome == 2 && issue_at(load_id, 1) != t + 6)
+      m.fail("cancel reserved: conflicted load not reissued at t+6");
+    if (outcome == 1 && (issues_of(load_id) != 1 || issue_at(alu_id, 1) != t + 8))
+      m.fail("cancel reserved: missed load's dependent not reissued after its fill at t+7");
+    if (issues_of(use_id) != 1 || issue_at(use_id, 0) <= issue_at(mul_id, 1))
+      m.fail("cancel reserved: consumer of the multiply issued on the killed broadcast");
+    m.late_spread = 5;
+  endtask
+
+  // A missed load's fill comes seven cycles after select and wakes its dependents
+  task automatic case_late_wake_seven();
+    int load_id;
+    int use_id;
+    int div_id;
+    int div_use;
+    longint t;
+    m.late_spread = 0;
+    load_id = m.rob_next;
+    m.forced_outcome[load_id] = 1;
+    m.plans[0].push_back(plan(FuLoad, 2, tref(94), tref(1), NoTag));
+    use_id = m.rob_next + 1;
+    m.plans[0].push_back(plan(FuAlu, 0, tref(95), tref(94), NoTag));
+    div_id = m.rob_next + 2;
+    m.plans[0].push_back(plan(FuDiv, 0, tref(96), tref(2), NoTag));
+    div_use = m.rob_next + 3;
+    m.plans[0].push_back(plan(FuAlu, 1, tref(97), tref(96), NoTag));
+    repeat (24) step();
+    t = issue_at(load_id, 0);
+    if (t < 0 || issue_at(use_id, 0) != t + 3 || issue_at(use_id, 1) != t + 8)
+      m.fail($sformatf("late seven: dependent issued at %0d and %0d for a load at %0d",
+                       issue_at(use_id, 0), issue_at(use_id, 1), t));
+    if (issue_at(div_use, 0) != issue_at(div_id, 0) + 8)
+      m.fail("late seven: divide's dependent not selected in the cycle after its late wakeup");
+    if (issues_of(load_id) != 1) m.fail("late seven: missed load reissued");
+    m.late_spread = 5;
+  endtask
+
+  // A conflicted load is selected again at t+6 with a new bit
+  task automatic case_conflict_reissue();
+    int load_id;
+    int use_id;
+    longint t;
+    load_id = m.rob_next;
+    m.forced_outcome[load_id] = 2;
+    m.plans[1].push_back(plan(FuLoad, 2, tref(170), tref(129), NoTag));
+    use_id = m.rob_next + 1;
+    m.plans[1].push_back(plan(FuAlu, 1, tref(171), tref(170), NoTag));
+    repeat (20) step();
+    t = issue_at(load_id, 0);
+    if (t < 0 || issue_at(load_id, 1) != t + 6) begin
+      m.fail("conflict: load not reissued at t+6");
+    end else if (m.load_bit_log[load_id][0] == m.load_bit_log[load_id][1]) begin
+      m.fail("conflict: reissued load kept its old bit");
+    end
+    if (issue_at(use_id, 0) != t + 3 || issue_at(use_id, 1) != t + 9)
+      m.fail("conflict: dependent not cancelled and reissued at t+9");
+  endtask
+
+  // A consumer dispatched at t+4 reads the load's tag ready with its poison and is cancelled
+  task automatic case_stale_ready();
+    int load_id;
+    int use_id;
+    longint t;
+    m.late_spread = 3;
+    load_id = m.rob_next;
+    m.forced_outcome[load_id] = 1;
+    m.plans[0].push_back(plan(FuLoad, 2, tref(98), tref(1), NoTag));
+    repeat (2) step();
+    t = issue_at(load_id, 0);
+    if (t < 0) begin
+      m.fail("stale ready: load not issued");
+      return;
+    end
+    while (m.cyc < t + 4) step();
+    use_id = m.rob_next;
+    m.plans[0].push_back(plan(FuAlu, 0, tref(99), tref(98), NoTag));
+    repeat (20) step();
+    if (issue_at(use_id, 0) < t + 4 || issue_at(use_id, 0) > t + 5)
+      m.fail("stale ready: consumer dispatched in the shadow not selected at once");
+    else if (issues_of(use_id) != 2 || issue_at(use_id, 1) < t + 8)
+      m.fail("stale ready: consumer not reissued after the fill");
+    m.late_spread = 5;
+  endtask
+
+  // A load in a missed load's shadow is dropped, waits and issues again with a new bit
+  task automatic case_cancelled_load();
+    int first_id;
+    int second_id;
+    longint t;
+    m.late_spread = 0;
+    first_id = m.rob_next;
+    m.forced_outcome[first_id] = 1;
+    m.plans[0].push_back(plan(FuLoad, 2, tref(100), tref(1), NoTag));
+    second_id = m.rob_next + 1;
+    m.plans[0].push_back(plan(FuLoad, 2, tref(101), tref(100), NoTag));
+    repeat (24) step();
+    t = issue_at(first_id, 0);
+    if (t < 0 || issue_at(second_id, 0) != t + 3 || issue_at(second_id, 1) != t + 8)
+      m.fail("cancelled load: dependent load not dropped and reissued after the fill");
+    m.late_spread = 5;
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1193,8 +1512,17 @@ module tb_dsc_sched;
     m.full_bundles = 1'b1;
     m.flush_rate = 4;
     m.dispatch_rate = 60;
-    m.cur_demote = '0;
+    m.next_demote = '0;
     m.force_flush = 1'b0;
+    m.miss_rate = 0;
+    m.conflict_rate = 0;
+    m.next_demote = '0;
+    m.next_demote_held = '0;
+    m.next_clear = '0;
+    m.next_cancel = '0;
+    m.next_miss = '0;
+    m.prev_rst = 1'b0;
+    m.chase_on = 1'b0;
     count_edges = 1'b0;
     m.exp_comparators_valid = 1'b0;
     foreach (m.alloc_cursor[t, c]) m.alloc_cursor[t][c] = 0;
@@ -1219,12 +1547,43 @@ module tb_dsc_sched;
     case_poison_clear();
     drain(200);
     case_clock_gate();
+    drain(200);
+    case_cancel_reserved(1);
+    drain(200);
+    case_cancel_reserved(2);
+    drain(200);
+    case_late_wake_seven();
+    drain(200);
+    case_conflict_reissue();
+    drain(200);
+    case_stale_ready();
+    drain(200);
+    case_cancelled_load();
+    drain(200);
+
+    // Pointer chasing with misses and conflicts
+    m.random_on = 1'b1;
+    m.chase_on = 1'b1;
+    m.miss_rate = 25;
+    m.conflict_rate = 10;
+    for (int k = 0; k < ChaseCycles; k++) begin
+      step();
+      if (m.cyc > MaxCycles) begin
+        m.fail("watchdog");
+        break;
+      end
+    end
+    m.random_on = 1'b0;
+    drain(2000);
+    m.chase_on = 1'b0;
+    m.miss_rate = 4;
+    m.conflict_rate = 4;
 
     // Random traffic with flushes, demotion and a reset in mid-traffic
     m.random_on = 1'b1;
     m.full_bundles = 1'b0;
     for (int k = 0; k < RandomCycles; k++) begin
-      if (k % 500 == 250) m.cur_demote = 2'($urandom_range(0, 3));
+      if (k % 500 == 250) m.next_demote = 2'($urandom_range(0, 3));
       if (k % 1000 == 0) begin
         m.dispatch_rate = (k % 2000 == 0) ? 95 : 40;
         m.late_spread   = (k % 3000 == 0) ? 40 : 5;
@@ -1240,11 +1599,16 @@ module tb_dsc_sched;
       end
     end
     m.random_on  = 1'b0;
-    m.cur_demote = '0;
+    m.next_demote = '0;
     drain(2000);
 
     $display("issued %0d uops in %0d cycles, %0d held after select, %0d flushes, peak %0d entries",
              m.issue_count, m.cyc, m.held_count, m.flush_count, m.peak_entries);
+    $display("%0d misses, %0d conflicts, %0d uops replayed, %0d broadcasts killed, %0d loads dropped, %0d fills",
+             m.miss_count, m.conflict_count, m.replay_count, m.killed_count, m.dropped_loads,
+             m.fill_count);
+    if (m.miss_count == 0 || m.conflict_count == 0 || m.killed_count == 0 || m.dropped_loads == 0)
+      m.fail("random run did not reach misses, conflicts, killed broadcasts and dropped loads");
     if (m.errors == 0) begin
       $display("PASS tb_dsc_sched");
       $finish;
