@@ -34,4 +34,5 @@ report_memories
 report_results
 report_wns
 report_tns
+report_estimate -path_count 4
 report_checks -path_count 20 -digits 1

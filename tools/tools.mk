@@ -35,7 +35,7 @@ ASAP7_LIBS := $(addprefix $(ASAP7_DIR)/lib/NLDM/,\
 ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF*
 
 SYNTH_TOP ?= dsc_top
-SYNTH_DIR := $(BUILD)/synth/$(VARIANT)
+SYNTH_DIR := $(BUILD)/synth/$(VARIANT)/$(SYNTH_TOP)
 SYNTH_DEFINES := DSC_ASAP7 $(if $(filter lite,$(VARIANT)),DSC_LITE)
 
 synth: FORCE
@@ -48,6 +48,7 @@ synth: FORCE
 	$(GATESYN) --run-record $(SYNTH_DIR)/synth.run.json tools/synth.tcl > $(SYNTH_DIR)/synth.log 2>&1 \
 	  || { tail -30 $(SYNTH_DIR)/synth.log; echo "FAIL  synth $(VARIANT) $(SYNTH_TOP)"; exit 1; }
 	@grep -E "^(cells|registers|area|worst slack|total negative slack) " $(SYNTH_DIR)/synth.log
+	@tools/synth_summary.sh $(SYNTH_DIR)/synth.log
 	@awk '/^worst slack / && $$3 < 0 { bad = 1 } END { exit bad }' $(SYNTH_DIR)/synth.log \
 	  || { echo "FAIL  synth $(VARIANT) $(SYNTH_TOP): negative slack ($(SYNTH_DIR)/synth.log)"; exit 1; }
 	@echo "PASS  synth $(VARIANT) $(SYNTH_TOP)  ($(SYNTH_DIR)/$(SYNTH_TOP).v)"
