@@ -39,3 +39,7 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
+
+# Pins take every track, because units with interface ports and the flat top
+# carry more pins than every second track of the die edge can hold
+export PLACE_PINS_ARGS  ?= -min_distance 1 -min_distance_in_tracks

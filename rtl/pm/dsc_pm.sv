@@ -43,6 +43,7 @@ module dsc_pm
 `endif
 
   localparam int CounterWidth = 64;
+  localparam int HalfWidth = CounterWidth / 2;
   localparam int CounterIndexWidth = 5;
   localparam int HitCountWidth = 8;
 
@@ -73,7 +74,7 @@ module dsc_pm
   logic                            counter_space;
   thread_t                         counter_thread;
   logic    [CounterIndexWidth-1:0] counter_index;
-  logic                            counter_high;
+  logic                            counter_high_word;
   logic                            counter_hit;
   logic                            register_hit;
   logic                            address_ok;
@@ -82,7 +83,7 @@ module dsc_pm
     counter_space = (address_q[11:8] == RegCountBase0[11:8]) || (address_q[11:8] == RegCountBase1[11:8]);
     counter_thread = thread_t'(address_q[11:8] == RegCountBase1[11:8]);
     counter_index = address_q[7:3];
-    counter_high = address_q[2];
+    counter_high_word = address_q[2];
     counter_hit = counter_space && (counter_index < CounterIndexWidth'(NumCounters));
 
     register_hit = address_q inside {RegId, RegConfig, RegCtrl, RegCountCtrl, RegRobCap0, RegRobCap1,
@@ -223,7 +224,7 @@ module dsc_pm
   // Counters
   // ===========================================================================
 
-  counter_t [NumThreads-1:0][NumCounters-1:0]      count_q;
+  counter_t [NumThreads-1:0][NumCounters-1:0]      count_value;
   logic     [NumThreads-1:0][NumCounters-1:0][9:0] increment;
 
   always_comb begin
@@ -246,14 +247,33 @@ module dsc_pm
     end
   end
 
+  // Each counter adds into its low word and carries into the high word one
+  // cycle later, to avoid a 64-bit carry chain. A carry still pending is part
+  // of the value, so every read adds it to the high word.
+  counter_t [NumThreads-1:0][NumCounters-1:0] count_q;
+  logic     [NumThreads-1:0][NumCounters-1:0] carry_q;
+
   always_ff @(posedge clk) begin
     if (!presetn || clear_counters) begin
       count_q <= '0;
+      carry_q <= '0;
     end else if (!freeze_q) begin
       for (int t = 0; t < NumThreads; t++) begin
         for (int k = 0; k < NumCounters; k++) begin
-          count_q[t][k] <= count_q[t][k] + counter_t'(increment[t][k]);
+          {carry_q[t][k], count_q[t][k][HalfWidth-1:0]} <=
+              {1'b0, count_q[t][k][HalfWidth-1:0]} + (HalfWidth + 1)'(increment[t][k]);
+          count_q[t][k][CounterWidth-1:HalfWidth] <=
+              count_q[t][k][CounterWidth-1:HalfWidth] + HalfWidth'(carry_q[t][k]);
         end
+      end
+    end
+  end
+
+  // Counter values as software reads them
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      for (int k = 0; k < NumCounters; k++) begin
+        count_value[t][k] = count_q[t][k] + {HalfWidth'(carry_q[t][k]), HalfWidth'(0)};
       end
     end
   end
@@ -262,16 +282,26 @@ module dsc_pm
   // Read data
   // ===========================================================================
 
+  // Counter hits lie below NumCounters, so the low bits of the index suffice
+  logic [$clog2(NumCounters)-1:0] counter_select;
+
+  assign counter_select = counter_index[$clog2(NumCounters)-1:0];
+
   // A low-word read latches the high word of the same value; every high-word
   // read returns that one shared latch
-  logic     [31:0] latch_high_q;
-  counter_t        counter_word;
-  logic     [31:0] read_value;
+  logic [         31:0] latch_high_q;
+  logic [HalfWidth-1:0] counter_low;
+  logic [HalfWidth-1:0] counter_high;
+  logic [         31:0] read_value;
 
+  // High word and carry are selected before the one add of the read
   always_comb begin
-    counter_word = '0;
+    counter_low  = '0;
+    counter_high = '0;
     if (counter_hit) begin
-      counter_word = count_q[counter_thread][counter_index];
+      counter_low = count_q[counter_thread][counter_select][HalfWidth-1:0];
+      counter_high = count_q[counter_thread][counter_select][CounterWidth-1:HalfWidth]
+          + HalfWidth'(carry_q[counter_thread][counter_select]);
     end
 
     read_value = '0;
@@ -292,8 +322,8 @@ module dsc_pm
       address_q == RegReplayThr: read_value = 32'(replay_threshold_q);
       address_q == RegReplayWin: read_value = 32'(replay_window_q);
       address_q == RegDecodeHyst: read_value = 32'(decode_hysteresis_q);
-      counter_hit && !counter_high: read_value = counter_word[31:0];
-      counter_hit && counter_high: read_value = latch_high_q;
+      counter_hit && !counter_high_word: read_value = counter_low;
+      counter_hit && counter_high_word: read_value = latch_high_q;
       default: read_value = '0;
     endcase
   end
@@ -301,8 +331,8 @@ module dsc_pm
   always_ff @(posedge clk) begin
     if (!presetn) begin
       latch_high_q <= '0;
-    end else if (read_access && address_ok && counter_hit && !counter_high) begin
-      latch_high_q <= counter_word[63:32];
+    end else if (read_access && address_ok && counter_hit && !counter_high_word) begin
+      latch_high_q <= counter_high;
     end
   end
 

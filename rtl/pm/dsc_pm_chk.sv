@@ -109,7 +109,7 @@ bind dsc_pm dsc_pm_chk u_chk (
     .pslverr       (pslverr),
     .freeze        (freeze_q),
     .clear_counters(clear_counters),
-    .count         (count_q),
+    .count         (count_value),
     .lookup        (events.lookup),
     .hit           (events.hit),
     .trace_en      (trace_en_q),

@@ -18,6 +18,7 @@ module dsc_free_list
     output ptag_t [BundleWidth-1:0] head_tag,
 
     // Releases and committed allocations
+    input logic                        push,
     input logic      [CommitWidth-1:0] push_valid,
     input preg_idx_t [CommitWidth-1:0] push_tag,
     input logic      [            2:0] commit_count,
@@ -74,25 +75,41 @@ module dsc_free_list
   // Push compaction
   // ===========================================================================
 
-  // Pushes land in consecutive entries from the tail, whatever the lane mask
+  // Pushes land in consecutive entries from the tail, whatever the lane mask.
+  // Each lane's rank is decoded straight from the mask, and the thread match
+  // only enables the entry writes, so that neither waits on the other.
+  logic [CommitWidth-1:0][CommitWidth-1:0] lane_rank;
   logic [CommitWidth-1:0] compact_valid;
   preg_idx_t [CommitWidth-1:0] compact_tag;
   ptr_t [CommitWidth-1:0] compact_ptr;
   logic [2:0] push_count;
 
+  // The rank is kept one-hot and shifted by each set lane, so each lane
+  // adds one mux level rather than a carry chain
   always_comb begin
-    logic [2:0] rank;
-    compact_valid = '0;
-    compact_tag   = '0;
-    rank          = '0;
+    logic [CommitWidth:0] rank;
+    rank = (CommitWidth + 1)'(1);
     for (int lane = 0; lane < CommitWidth; lane++) begin
-      if (push_valid[lane]) begin
-        compact_valid[rank] = 1'b1;
-        compact_tag[rank]   = push_tag[lane];
-        rank                = rank + 3'd1;
+      lane_rank[lane] = push_valid[lane] ? rank[CommitWidth-1:0] : '0;
+      rank            = push_valid[lane] ? {rank[CommitWidth-1:0], 1'b0} : rank;
+    end
+    push_count = '0;
+    for (int k = 0; k <= CommitWidth; k++) begin
+      if (push && rank[k]) begin
+        push_count = 3'(k);
       end
     end
-    push_count = rank;
+  end
+
+  always_comb begin
+    compact_valid = '0;
+    compact_tag   = '0;
+    for (int k = 0; k < CommitWidth; k++) begin
+      for (int lane = 0; lane < CommitWidth; lane++) begin
+        compact_valid[k] = compact_valid[k] | lane_rank[lane][k];
+        compact_tag[k]   = compact_tag[k] | (lane_rank[lane][k] ? push_tag[lane] : '0);
+      end
+    end
   end
 
   for (genvar k = 0; k < CommitWidth; k++) begin : g_push_ptr
@@ -139,9 +156,9 @@ module dsc_free_list
       write     = 1'b0;
       write_tag = '0;
       for (int k = 0; k < CommitWidth; k++) begin
-        if (compact_valid[k] && compact_ptr[k] == ptr_t'(j)) begin
-          write     = 1'b1;
-          write_tag = compact_tag[k];
+        if (compact_ptr[k] == ptr_t'(j)) begin
+          write     = write | (push && compact_valid[k]);
+          write_tag = write_tag | compact_tag[k];
         end
       end
     end

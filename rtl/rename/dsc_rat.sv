@@ -16,7 +16,6 @@ module dsc_rat
 );
 
   localparam int NumLaneSrcs = BundleWidth * NumSrcs;
-  localparam int PortWidth = $clog2(RatReadPorts);
   localparam int PosWidth = $clog2(NumLaneSrcs);
 
   typedef logic [ArchIndexWidth-1:0] map_idx_t;
@@ -97,21 +96,28 @@ module dsc_rat
 
   ptag_t [BundleWidth-1:0] new_tag;
 
+  // Each class keeps its rank one-hot, shifted by every lane that takes a
+  // tag of the class, so the tag choice is a select rather than a carry chain
   always_comb begin
-    logic [2:0] int_rank;
-    logic [2:0] fp_rank;
-    int_rank = '0;
-    fp_rank  = '0;
+    logic [BundleWidth-1:0] int_rank;
+    logic [BundleWidth-1:0] fp_rank;
+    int_rank = BundleWidth'(1);
+    fp_rank  = BundleWidth'(1);
     new_tag  = '0;
     for (int l = 0; l < BundleWidth; l++) begin
-      if (dst_valid[l]) begin
-        if (dst_areg[l].fp) begin
-          new_tag[l] = alloc.fp_tag[bundle.thread][fp_rank];
-          fp_rank    = fp_rank + 3'd1;
-        end else begin
-          new_tag[l] = alloc.int_tag[bundle.thread][int_rank];
-          int_rank   = int_rank + 3'd1;
+      for (int k = 0; k < BundleWidth; k++) begin
+        if (dst_valid[l] && dst_areg[l].fp && fp_rank[k]) begin
+          new_tag[l] = new_tag[l] | alloc.fp_tag[bundle.thread][k];
         end
+        if (dst_valid[l] && !dst_areg[l].fp && int_rank[k]) begin
+          new_tag[l] = new_tag[l] | alloc.int_tag[bundle.thread][k];
+        end
+      end
+      if (dst_valid[l] && dst_areg[l].fp) begin
+        fp_rank = fp_rank << 1;
+      end
+      if (dst_valid[l] && !dst_areg[l].fp) begin
+        int_rank = int_rank << 1;
       end
     end
   end
@@ -125,35 +131,33 @@ module dsc_rat
   // R1 map read ports
   // ===========================================================================
 
-  // Enabled reads take the ports in lane order, so a trace bundle with at
-  // most twelve first-use live-ins fits any spread over the eighteen sources
-  logic [BundleWidth-1:0][NumSrcs-1:0][PortWidth-1:0] src_port;
-  logic [RatReadPorts-1:0] port_enable;
-  map_idx_t [RatReadPorts-1:0] port_index;
-  ptag_t [RatReadPorts-1:0] port_data;
+  // Every source has its own read mux, and at most RatReadPorts of them are
+  // enabled in a cycle. A mux per source, rather than twelve shared ports,
+  // keeps a rank count over the eighteen sources out of R1. The index of a
+  // source that reads nothing is held at zero, and bundle.trace chooses
+  // between the paths last, because it fans out to every source.
+  logic [BundleWidth-1:0][NumSrcs-1:0] trace_read;
+  logic [BundleWidth-1:0][NumSrcs-1:0] decode_read;
+  map_idx_t [BundleWidth-1:0][NumSrcs-1:0] src_index;
+  ptag_t [BundleWidth-1:0][NumSrcs-1:0] src_data;
 
-  always_comb begin
-    logic [PosWidth-1:0] rank;
-    rank        = '0;
-    src_port    = '0;
-    port_enable = '0;
-    port_index  = '0;
-    for (int l = 0; l < BundleWidth; l++) begin
-      for (int s = 0; s < NumSrcs; s++) begin
-        if (src_read[l][s] && r1_go) begin
-          src_port[l][s] = PortWidth'(rank);
-          if (rank < PosWidth'(RatReadPorts)) begin
-            port_enable[rank[PortWidth-1:0]] = 1'b1;
-            port_index[rank[PortWidth-1:0]]  = map_index(src_areg[l][s]);
-          end
-          rank = rank + 1'b1;
-        end
-      end
+  for (genvar l = 0; l < BundleWidth; l++) begin : g_read
+    for (genvar s = 0; s < NumSrcs; s++) begin : g_src
+      areg_ref_t trace_ref;
+      logic      trace_first;
+      map_idx_t  trace_index;
+      map_idx_t  decode_index;
+
+      assign trace_ref = '{valid: 1'b1, areg: areg_t'(bundle.lane[l].tsrc[s].value)};
+      assign trace_first = bundle.lane[l].valid && bundle.lane[l].tsrc[s].kind == SrcLiveFirst;
+      assign trace_read[l][s] = trace_first && is_renamed(trace_ref);
+      assign decode_read[l][s] = bundle.lane[l].valid && is_renamed(bundle.lane[l].uop.src[s]);
+
+      assign trace_index = trace_read[l][s] ? map_index(trace_ref.areg) : '0;
+      assign decode_index = decode_read[l][s] ? map_index(bundle.lane[l].uop.src[s].areg) : '0;
+      assign src_index[l][s] = bundle.trace ? trace_index : decode_index;
+      assign src_data[l][s] = r1_map[src_index[l][s]];
     end
-  end
-
-  for (genvar p = 0; p < RatReadPorts; p++) begin : g_port
-    assign port_data[p] = r1_map[port_index[p]];
   end
 
   // Previous mapping of decode-path destinations, through the write ports
@@ -269,33 +273,87 @@ module dsc_rat
   // Map and slot records
   // ===========================================================================
 
+  // Slot record writes of the bundle. The slots of one line in a bundle are
+  // distinct, so the lane tags are merged without priority.
+  logic  [1:0][TraceSlots-1:0] slot_write;
+  ptag_t [1:0][TraceSlots-1:0] slot_tag;
+
+  always_comb begin
+    slot_write = '0;
+    slot_tag   = '0;
+    for (int p = 0; p < 2; p++) begin
+      for (int k = 0; k < TraceSlots; k++) begin
+        for (int l = 0; l < BundleWidth; l++) begin
+          if (bundle.trace && dst_valid[l] && bundle.lane[l].line == 1'(p) &&
+              bundle.lane[l].slot == slot_idx_t'(k)) begin
+            slot_write[p][k] = 1'b1;
+            slot_tag[p][k]   = slot_tag[p][k] | new_tag[l];
+          end
+        end
+      end
+    end
+  end
+
+  // The trace records take no repair hold, which arrives late from the
+  // resolution lane. A held bundle is younger than the repairing branch, and
+  // every record entry is written by its own line before any use reads it.
+  logic r1_record;
+
+  assign r1_record = rst_n && bundle.valid && !flush.valid[bundle.thread];
+
   for (genvar t = 0; t < NumThreads; t++) begin : g_map
-    logic r1_here;
+    logic r1_record_here;
 
-    assign r1_here = r1_go && bundle.thread == thread_t'(t);
+    assign r1_record_here = r1_record && bundle.thread == thread_t'(t);
 
-    // Full flush over repair restore over walk over rename
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        for (int r = 0; r < NumArchRegs; r++) begin
-          if (r < 31) begin
-            map_q[t][r] <= '{fp: 1'b0, idx: preg_idx_t'(t * IntPregsPerThr + r)};
-          end else begin
-            map_q[t][r] <= '{fp: 1'b1, idx: preg_idx_t'(t * FpPregsPerThr + r - 31)};
-          end
-        end
-      end else if (flush.valid[t] && flush.all[t]) begin
-        map_q[t] <= flush.arch_map[t];
-      end else if (ckpt.restore[t]) begin
-        map_q[t] <= ckpt.restore_map[t];
-      end else if (ckpt.walk && ckpt.walk_thread == thread_t'(t)) begin
+    // Full flush over repair restore over walk over rename. Each entry is
+    // written on its own, and the repair hold comes last, because it arrives
+    // late from the resolution lane.
+    logic full_flush;
+    logic walk_here;
+
+    assign full_flush = flush.valid[t] && flush.all[t];
+    assign walk_here  = ckpt.walk && ckpt.walk_thread == thread_t'(t);
+
+    for (genvar r = 0; r < NumArchRegs; r++) begin : g_entry
+      localparam ptag_t IntResetTag = '{fp: 1'b0, idx: preg_idx_t'(t * IntPregsPerThr + r)};
+      localparam ptag_t FpResetTag = '{fp: 1'b1, idx: preg_idx_t'(t * FpPregsPerThr + r - 31)};
+      localparam ptag_t ResetTag = (r < 31) ? IntResetTag : FpResetTag;
+
+      logic  walk_hit;
+      ptag_t walk_tag;
+      logic  r1_hit;
+
+      always_comb begin
+        walk_hit = 1'b0;
+        walk_tag = '0;
         for (int w = 0; w < WalkWidth; w++) begin
-          if (ckpt.walk_write[w].valid) begin
-            map_q[t][map_index(ckpt.walk_write[w].areg)] <= ckpt.walk_write[w].tag;
+          if (ckpt.walk_write[w].valid && map_index(ckpt.walk_write[w].areg) == map_idx_t'(r)) begin
+            walk_hit = 1'b1;
+            walk_tag = ckpt.walk_write[w].tag;
           end
         end
-      end else if (r1_here) begin
-        map_q[t] <= r1_map_next;
+
+        r1_hit = 1'b0;
+        for (int l = 0; l < BundleWidth; l++) begin
+          r1_hit = r1_hit || (map_write[l] && dst_index[l] == map_idx_t'(r));
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          map_q[t][r] <= ResetTag;
+        end else if (full_flush) begin
+          map_q[t][r] <= flush.arch_map[t][r];
+        end else if (ckpt.restore[t]) begin
+          map_q[t][r] <= ckpt.restore_map[t][r];
+        end else if (walk_here) begin
+          if (walk_hit) begin
+            map_q[t][r] <= walk_tag;
+          end
+        end else if (r1_record_here && r1_hit && !ckpt.hold[t]) begin
+          map_q[t][r] <= r1_map_next[r];
+        end
       end
     end
 
@@ -303,11 +361,8 @@ module dsc_rat
     for (genvar p = 0; p < 2; p++) begin : g_line
       for (genvar k = 0; k < TraceSlots; k++) begin : g_slot
         always_ff @(posedge clk) begin
-          for (int l = 0; l < BundleWidth; l++) begin
-            if (r1_here && bundle.trace && dst_valid[l] && bundle.lane[l].line == 1'(p) &&
-                bundle.lane[l].slot == slot_idx_t'(k)) begin
-              slot_q[t][p][k] <= new_tag[l];
-            end
+          if (r1_record_here && slot_write[p][k]) begin
+            slot_q[t][p][k] <= slot_tag[p][k];
           end
         end
       end
@@ -325,12 +380,11 @@ module dsc_rat
   bundle_lane_t [BundleWidth-1:0] r2_lane;
   ptag_t [BundleWidth-1:0] r2_new_tag;
   logic [BundleWidth-1:0] r2_dst_valid;
-  ptag_t [RatReadPorts-1:0] r2_port_data;
+  ptag_t [BundleWidth-1:0][NumSrcs-1:0] r2_src_data;
   logic [BundleWidth-1:0][NumSrcs-1:0] r2_src_read;
   logic [BundleWidth-1:0][NumSrcs-1:0] r2_src_local;
   logic [BundleWidth-1:0][NumSrcs-1:0] r2_src_livein;
   areg_t [BundleWidth-1:0][NumSrcs-1:0] r2_src_areg;
-  logic [BundleWidth-1:0][NumSrcs-1:0][PortWidth-1:0] r2_src_port;
   logic [BundleWidth-1:0][NumSrcs-1:0][BundleWidth-1:0] r2_src_bypass;
   logic [BundleWidth-1:0][NumSrcs-1:0] r2_livein_hit;
   logic [BundleWidth-1:0][NumSrcs-1:0][PosWidth-1:0] r2_livein_pos;
@@ -358,7 +412,6 @@ module dsc_rat
       r2_src_local   <= src_local;
       r2_src_livein  <= src_livein;
       r2_src_areg    <= src_areg;
-      r2_src_port    <= src_port;
       r2_src_bypass  <= src_bypass;
       r2_livein_hit  <= livein_hit;
       r2_livein_pos  <= livein_pos;
@@ -368,11 +421,13 @@ module dsc_rat
     end
   end
 
-  // Map reads are clocked only on enabled ports
-  for (genvar p = 0; p < RatReadPorts; p++) begin : g_port_q
-    always_ff @(posedge clk) begin
-      if (port_enable[p]) begin
-        r2_port_data[p] <= port_data[p];
+  // Map reads are clocked only on enabled sources, held or not
+  for (genvar l = 0; l < BundleWidth; l++) begin : g_src_q
+    for (genvar s = 0; s < NumSrcs; s++) begin : g_src
+      always_ff @(posedge clk) begin
+        if (bundle.valid && src_read[l][s]) begin
+          r2_src_data[l][s] <= src_data[l][s];
+        end
       end
     end
   end
@@ -396,10 +451,15 @@ module dsc_rat
 
   assign r2_go = rst_n && r2_valid && !flush.valid[r2_thread] && !ckpt.hold[r2_thread];
 
+  // Live-in records also take no hold, as in R1
+  logic r2_record;
+
+  assign r2_record = rst_n && r2_valid && !flush.valid[r2_thread];
+
   always_comb begin
     for (int l = 0; l < BundleWidth; l++) begin
       for (int s = 0; s < NumSrcs; s++) begin
-        first_tag[l*NumSrcs+s] = r2_port_data[r2_src_port[l][s]];
+        first_tag[l*NumSrcs+s] = r2_src_data[l][s];
         for (int j = 0; j < BundleWidth; j++) begin
           if (r2_src_bypass[l][s][j]) begin
             first_tag[l*NumSrcs+s] = r2_new_tag[j];
@@ -447,7 +507,7 @@ module dsc_rat
         always_ff @(posedge clk) begin
           for (int l = 0; l < BundleWidth; l++) begin
             for (int s = 0; s < NumSrcs; s++) begin
-              if (r2_go && r2_trace && r2_thread == thread_t'(t) && r2_src_read[l][s] &&
+              if (r2_record && r2_trace && r2_thread == thread_t'(t) && r2_src_read[l][s] &&
                   r2_lane[l].line == 1'(p) && r2_src_index[l][s] == map_idx_t'(r)) begin
                 livein_q[t][p][r] <= first_tag[l*NumSrcs+s];
               end
@@ -479,8 +539,9 @@ module dsc_rat
     end
   end
 
+  // R3 takes the payload of every bundle in R2, because the hold is late
   always_ff @(posedge clk) begin
-    if (r2_go) begin
+    if (r2_valid) begin
       r3_thread <= r2_thread;
       r3_trace  <= r2_trace;
       r3_ctx    <= r2_ctx;
@@ -518,9 +579,11 @@ module dsc_rat
   // Events
   // ===========================================================================
 
+  logic [PosWidth-1:0] trace_reads;
   logic [3:0] read_count;
 
-  assign read_count = 4'($countones(port_enable));
+  assign trace_reads = PosWidth'($countones(trace_read));
+  assign read_count  = (trace_reads > PosWidth'(RatReadPorts)) ? 4'(RatReadPorts) : 4'(trace_reads);
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_event
     assign events.map_reads[t] =
