@@ -50,14 +50,16 @@ run_one() {
   tar -C "$root" --exclude=./build --exclude=./.git --exclude='./obj_*' -cf - . | tar -C "$copy" -xf -
 
   # The line must still hold the old text; a line that has moved is found by
-  # its text when that text occurs exactly once in the file
+  # its text, taking the match nearest to the recorded line
   local current indent found
   current=$(sed -n "${line}p" "$copy/$file" 2> /dev/null)
   indent=${current%%[! ]*}
   if [[ ${current#"$indent"} != "$old" ]]; then
-    found=$(awk -v text="$old" '{ line = $0; sub(/^ +/, "", line) } line == text { print NR }' \
-      "$copy/$file" 2> /dev/null)
-    if [[ -n $found && $found != *$'\n'* ]]; then
+    found=$(awk -v text="$old" -v want="$line" '
+      { line = $0; sub(/^ +/, "", line) }
+      line == text { gap = NR > want ? NR - want : want - NR; if (best == "" || gap < best) { best = gap; at = NR } }
+      END { if (at != "") print at }' "$copy/$file" 2> /dev/null)
+    if [[ -n $found ]]; then
       line=$found
       current=$(sed -n "${line}p" "$copy/$file")
       indent=${current%%[! ]*}
