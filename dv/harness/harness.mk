@@ -163,7 +163,7 @@ TOP_DEFINES      := $(if $(filter lite,$(VARIANT)),-DDSC_LITE)
 TOP_PROGS        := prog
 TOP_ELFS         := $(patsubst $(HARNESS_PROGS)/%,$(TOP_PROGS)/%,$(HARNESS_ELFS))
 
-TOP_VFLAGS       := --cc --exe --build -j 2 --assert -O2 --x-assign unique --x-initial unique \
+TOP_VFLAGS       := --cc --exe --build -j $(NPROC) --assert -O2 --x-assign unique --x-initial unique \
                     -Wno-fatal -Wno-lint -Wno-style --top-module dsc_top -Mdir $(TOP_OBJ) -o Vdsc_top \
                     -CFLAGS "-std=c++17 -O2 -I$(abspath $(HARNESS_DIR)) -I$(abspath include) $(TOP_DEFINES)" \
                     -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
