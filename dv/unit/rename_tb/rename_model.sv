@@ -30,13 +30,17 @@ package rename_model_pkg;
     ckpt_ref_t seen_ckpt;
   } inflight_uop_t;
 
-  // Checkpoint as the model sees it, id bound once the design shows it
+  // Checkpoint as the model sees it, id bound once the design shows it. A
+  // record is open until its line or group has passed R1, and a freed one can
+  // be taken again from its usable cycle
   typedef struct {
     bit live;
+    bit open;
     int thread;
     int id;
     int pending;
-    int free_cycle;
+    int first_uid;
+    int usable_cycle;
   } ckpt_record_t;
 
   // Expected lane of a renamed bundle
@@ -61,7 +65,6 @@ package rename_model_pkg;
     inflight_uop_t window[NumThreads][$];
     ckpt_record_t records[int];
     int next_record;
-    int free_lag;
 
     function new();
       reset();
@@ -111,16 +114,26 @@ package rename_model_pkg;
       return n;
     endfunction
 
-    // Checkpoints a capture in this cycle finds taken, counting those freed
-    // too recently when a free lag is being diagnosed
+    // Checkpoints a capture in this cycle finds taken
     function int held_ckpts(int thread, int cycle);
       int n = 0;
       foreach (records[r]) begin
-        if (records[r].thread == thread &&
-            (records[r].live || records[r].free_cycle >= cycle - free_lag))
-          n++;
+        if (records[r].thread == thread && (records[r].live || records[r].usable_cycle > cycle)) n++;
       end
       return n;
+    endfunction
+
+    // Freed one cycle after the event, taken again from the cycle after that
+    function void free_record(int r, int cycle);
+      records[r].live = 1'b0;
+      records[r].usable_cycle = cycle + 2;
+    endfunction
+
+    // The line or group has passed R1
+    function void close_record(int r, int cycle);
+      if (!records.exists(r) || !records[r].live) return;
+      records[r].open = 1'b0;
+      if (records[r].pending == 0) free_record(r, cycle);
     endfunction
 
     // ===========================================================================
@@ -155,9 +168,10 @@ package rename_model_pkg;
       end
     endfunction
 
-    function int new_record(int thread, int pending);
+    function int new_record(int thread, int pending, int first_uid);
       int r = next_record++;
-      records[r] = '{live: 1'b1, thread: thread, id: -1, pending: pending, free_cycle: -1000};
+      records[r] = '{live: 1'b1, open: 1'b1, thread: thread, id: -1, pending: pending, first_uid: first_uid,
+                     usable_cycle: 0};
       return r;
     endfunction
 
@@ -188,10 +202,39 @@ package rename_model_pkg;
       window[thread][position].resolve_cycle = cycle;
       if (r >= 0 && records.exists(r) && records[r].live) begin
         records[r].pending--;
-        if (records[r].pending == 0) begin
-          records[r].live = 1'b0;
-          records[r].free_cycle = cycle;
+        if (records[r].pending == 0 && !records[r].open) free_record(r, cycle);
+      end
+    endfunction
+
+    // Map and heads as serial rename leaves them after the uop at a window
+    // position: younger uops are squashed and their tags go back to the heads
+    function void squash_after(int thread, int position, int cycle);
+      int branch_uid = window[thread][position].uid;
+      while (window[thread].size() > position + 1) begin
+        inflight_uop_t u = window[thread].pop_back();
+        ptag_t tag;
+        if (!u.has_dst) continue;
+        tag = allocated[thread][u.cls].pop_back();
+        if (tag != u.tag) $error("model: squash of thread %0d returns %0h, uop holds %0h", thread, tag, u.tag);
+        free_list[thread][u.cls].push_front(tag);
+      end
+      spec_map[thread] = arch_map[thread];
+      foreach (window[thread][i]) if (window[thread][i].has_dst) spec_map[thread][window[thread][i].index] = window[thread][i].tag;
+
+      // Younger checkpoints are freed, the rest keep their unresolved branches
+      foreach (records[r]) begin
+        if (records[r].thread != thread || !records[r].live) continue;
+        if (records[r].first_uid > branch_uid) begin
+          free_record(r, cycle);
+          continue;
         end
+        records[r].pending = 0;
+        records[r].open = 1'b0;
+        foreach (window[thread][i]) begin
+          if (window[thread][i].ckpt_record == r && window[thread][i].needs_resolve && !window[thread][i].resolved)
+            records[r].pending++;
+        end
+        if (records[r].pending == 0) free_record(r, cycle);
       end
     endfunction
 
@@ -230,7 +273,7 @@ package rename_model_pkg;
       foreach (records[r]) begin
         if (records[r].thread == thread && records[r].live) begin
           records[r].live = 1'b0;
-          records[r].free_cycle = cycle;
+          records[r].usable_cycle = cycle + 1;
         end
       end
     endfunction

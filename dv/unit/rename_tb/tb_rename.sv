@@ -25,6 +25,7 @@ module tb_rename;
   dsc_avail_if avail ();
   dsc_event_if map_events ();
   dsc_event_if ckpt_events ();
+  logic [NumThreads-1:0] hold;
 
   dsc_rename dut (
       .clk        (clk),
@@ -37,7 +38,8 @@ module tb_rename;
       .walk       (walk),
       .avail      (avail),
       .map_events (map_events),
-      .ckpt_events(ckpt_events)
+      .ckpt_events(ckpt_events),
+      .hold       (hold)
   );
 
   // ===========================================================================
@@ -100,6 +102,28 @@ module tb_rename;
   int commit_percent = 60;
   int commit_delay = 20;
   int flush_per_mille = 3;
+  int mispredict_percent = 0;
+
+  // Repair in progress per thread: resolution cycle, partial flush due
+  int repair_cycle[NumThreads] = '{-100, -100};
+  int pf_cycle[NumThreads] = '{-100, -100};
+  age_t pf_age[NumThreads];
+  int repairs = 0;
+  int repair_events = 0;
+  int returned[NumThreads][2];
+  int repairs_in_flight = 0;
+
+  // Walks: this testbench answers the walk port as the ROB would
+  int walk_percent = 0;
+  int walk_cycle[NumThreads] = '{-100, -100};
+  int walk_end[NumThreads] = '{-100, -100};
+  map_write_t walk_list[NumThreads][$];
+  logic [CkptsPerThread-1:0] walk_keep[NumThreads];
+  int walk_running = -1;
+  int walk_started = -1;
+  int walks = 0;
+  int walk_events = 0;
+  int committed_allocs[NumThreads][2];
   int reset_at = -1;
   int reset_length = 0;
   bit reset_flushes = 1'b0;
@@ -438,6 +462,7 @@ module tb_rename;
     int lines = 0;
     int last_seq = -1;
     int first_line_writes[int];
+    int close_at_end[$];
     bundle.valid = 1'b1;
     bundle.thread = thread_t'(t);
     bundle.trace = stream[t][0].trace;
@@ -488,18 +513,18 @@ module tb_rename;
         end
       end
 
-      // Checkpoint capture in R1
-      if (s.trace && s.lane.trace_start && s.line_cover > 0) begin
-        if (model.held_ckpts(t, cycle) < CkptsPerThread) record = model.new_record(t, s.line_cover);
+      // Checkpoint capture in R1, at every trace start and covered decode branch
+      if (s.trace && s.lane.trace_start) begin
+        if (model.held_ckpts(t, cycle) < CkptsPerThread) record = model.new_record(t, s.line_cover, next_uid);
         else ckpt_denied++;
         line_record[t][s.line_seq] = record;
       end
       if (s.trace && s.lane.trace_start) line_start[t][s.line_seq] = cycle;
       if (!s.trace && s.covered) begin
-        if (model.held_ckpts(t, cycle) < CkptsPerThread) record = model.new_record(t, 1);
+        if (model.held_ckpts(t, cycle) < CkptsPerThread) record = model.new_record(t, 1, next_uid);
         else ckpt_denied++;
       end
-      if (ckpt_trace && ((s.trace && s.lane.trace_start && s.line_cover > 0) || (!s.trace && s.covered)))
+      if (ckpt_trace && ((s.trace && s.lane.trace_start) || (!s.trace && s.covered)))
         $display(
             "ckpt %0d: thread %0d lane %0d %s capture record %0d, %0d live after",
             cycle,
@@ -511,9 +536,11 @@ module tb_rename;
                 t
             )
         );
-      if (s.trace && s.covered) begin
+      if (s.trace && (s.covered || s.lane.trace_end)) begin
         record = line_record[t].exists(s.line_seq) ? line_record[t][s.line_seq] : -1;
       end
+      if ((s.trace && s.lane.trace_end) || (!s.trace && s.covered)) close_at_end.push_back(record);
+      if (s.trace && !s.covered) record = -1;
 
       model.rename_uop(t, s.lane.uop, src, dst, prev);
       x.want = '0;
@@ -522,7 +549,7 @@ module tb_rename;
       x.want.trace = s.trace;
       x.want.src_tag = src;
       x.want.dst_tag = dst;
-      x.want.prev_tag = prev;
+      x.want.prev_tag = s.trace ? '0 : prev;
       x.want.ckpt = '{valid: record >= 0, id: '0, exit: s.lane.exit};
       x.check_ckpt = s.covered;
       x.ckpt_record = s.covered ? record : -1;
@@ -551,6 +578,7 @@ module tb_rename;
       ages[t].push_back(int'(next_age[t]));
       next_age[t]++;
     end
+    foreach (close_at_end[k]) model.close_record(close_at_end[k], cycle);
     if (lines == 2) spans++;
     if (ckpt_trace) begin
       string text = "";
@@ -647,7 +675,7 @@ module tb_rename;
                  e.thread, seen.dst_tag.tag
              )
              ));
-      if (want.dst_tag.valid && seen.prev_tag != want.prev_tag)
+      if ((want.dst_tag.valid || e.trace) && seen.prev_tag != want.prev_tag)
         fail(e.trace ? "prev-trace" : "prev-decode", $sformatf(
              "%s prev tag %0h, expected %0h", where, seen.prev_tag, want.prev_tag));
       for (int w = 0; w < model.window[e.thread].size(); w++) begin
@@ -805,12 +833,132 @@ module tb_rename;
     ages[t].delete();
   endtask
 
+  // Mispredict at a window position: serial state at the branch, younger
+  // uops and the bundles in R1 to R3 squashed
+  task automatic repair_now(int t, int i);
+    int keep = i + 1;
+    resolve_now(t, i, 1'b0);
+    resolve.res[t].mispredict = 1'b1;
+    returned[t][0] = model.free_count(t, ClassInt);
+    returned[t][1] = model.free_count(t, ClassFp);
+    model.squash_after(t, i, cycle);
+    returned[t][0] = model.free_count(t, ClassInt) - returned[t][0];
+    returned[t][1] = model.free_count(t, ClassFp) - returned[t][1];
+    if (ckpt_trace) $display("ckpt %0d: thread %0d mispredict at window %0d, %0d kept", cycle, t, i, keep);
+    stream[t].delete();
+    line_record[t].delete();
+    while (ages[t].size() > keep) void'(ages[t].pop_back());
+    next_age[t] = age_t'(ages[t][i] + 1);
+    foreach (expected[k]) begin
+      if (expected[k].thread == t && expected[k].r1_cycle + latency >= cycle) begin
+        expected[k].drop = expected[k].r1_cycle + latency > cycle ? DropMust : DropMay;
+        if (expected[k].trace) repairs_in_flight++;
+      end
+    end
+    repair_cycle[t] = cycle;
+    pf_cycle[t] = cycle + 1;
+    pf_age[t] = age_t'(ages[t][i] + 1);
+    repairs++;
+  endtask
+
+  // Mispredict of a branch that holds no checkpoint: the entries from the
+  // oldest uncommitted one up to the branch are walked
+  task automatic walk_now(int t, int i);
+    walk_list[t].delete();
+    walk_keep[t] = '0;
+    for (int k = 0; k <= i; k++) begin
+      map_write_t w;
+      w = '0;
+      if (model.window[t][k].has_dst) begin
+        int index = model.window[t][k].index;
+        w.valid = 1'b1;
+        w.areg = index < 31 ? '{fp: 1'b0, num: 5'(index + 1)} : '{fp: 1'b1, num: 5'(index - 31)};
+        w.tag = model.window[t][k].tag;
+      end
+      walk_list[t].push_back(w);
+      if (k < i && model.window[t][k].needs_resolve && !model.window[t][k].resolved &&
+          model.window[t][k].seen && model.window[t][k].seen_ckpt.valid)
+        walk_keep[t][model.window[t][k].seen_ckpt.id] = 1'b1;
+    end
+    repair_now(t, i);
+    repairs--;
+    repair_cycle[t] = -100;
+    walk_cycle[t] = cycle;
+    walk_end[t] = cycle + 1000;
+    walks++;
+  endtask
+
+  // ROB side of the walk port: entries from the cycle after the start, six a
+  // cycle, done with the last
+  task automatic drive_walk();
+    for (int t = 0; t < NumThreads; t++) begin
+      walk.commit_head[t].int_ptr = 8'(committed_allocs[t][0] % IntPregsPerThr);
+      walk.commit_head[t].fp_ptr = 8'(committed_allocs[t][1] % FpPregsPerThr);
+    end
+    if (walk_running < 0) return;
+    begin
+      int t = walk_running;
+      for (int k = 0; k < WalkWidth && walk_list[t].size() > 0; k++) begin
+        walk.lane_valid[k] = 1'b1;
+        walk.lane[k] = walk_list[t].pop_front();
+      end
+      walk.keep = walk_keep[t];
+      if (walk_list[t].size() == 0) begin
+        walk.done = 1'b1;
+        walk_end[t] = cycle;
+        walk_running = -1;
+      end
+    end
+  endtask
+
+  task automatic watch_walk_start();
+    if (walk.start !== 1'b1) return;
+    if (walk_running >= 0 || walk_started >= 0) begin
+      fail("walk", "walk started while another runs");
+      return;
+    end
+    walk_started = int'(walk.thread);
+    if (walk_cycle[walk_started] < 0 || walk_list[walk_started].size() == 0)
+      fail("walk", $sformatf("walk of thread %0d started without a mispredict", walk_started));
+    else if (cycle != walk_cycle[walk_started] + 1)
+      fail("walk", $sformatf("walk of thread %0d started %0d cycles after its resolution with the port free",
+                             walk_started, cycle - walk_cycle[walk_started]));
+  endtask
+
+  // A bundle selected before the resolution reaches R1 in cycle 0 and is squashed
+  task automatic present_squashed(int t, int n);
+    expect_bundle_t e;
+    bundle.valid = 1'b1;
+    bundle.thread = thread_t'(t);
+    bundle.trace = stream[t][0].trace;
+    bundle.ctx = ctx_t'($urandom);
+    bundle.int_dsts = '0;
+    bundle.fp_dsts = '0;
+    for (int i = 0; i < BundleWidth; i++) bundle.lane[i] = junk_lane();
+    for (int i = 0; i < n; i++) begin
+      bundle.lane[i] = stream[t][i].lane;
+      if (is_renamed(stream[t][i].lane.uop.dst)) begin
+        if (stream[t][i].lane.uop.dst.areg.fp) bundle.fp_dsts++;
+        else bundle.int_dsts++;
+      end
+    end
+    e.r1_cycle = cycle;
+    e.thread = t;
+    e.drop = DropMust;
+    e.trace = bundle.trace;
+    e.ctx = bundle.ctx;
+    e.lanes = n;
+    expected.push_back(e);
+  endtask
+
   task automatic do_cycle();
     int free_before[NumThreads][2];
     int flush_thread = -1;
     int bundle_thread = -1;
     int commit_thread = -1;
     int reads_expected[NumThreads] = '{0, 0};
+    int mispredict_at[NumThreads] = '{-1, -1};
+    bit squashed_bundle = 1'b0;
 
     @(negedge clk);
     cycle++;
@@ -822,7 +970,17 @@ module tb_rename;
       reset_flushes = 1'($urandom);
       resets++;
       model.reset();
-      for (int t = 0; t < NumThreads; t++) start_over(t);
+      for (int t = 0; t < NumThreads; t++) begin
+        start_over(t);
+        repair_cycle[t] = -100;
+        pf_cycle[t] = -100;
+        walk_cycle[t] = -100;
+        walk_end[t] = -100;
+        walk_list[t].delete();
+        committed_allocs[t] = '{0, 0};
+      end
+      walk_running = -1;
+      walk_started = -1;
       foreach (expected[i])
       expected[i].drop = expected[i].r1_cycle + latency > cycle ? DropMust : DropMay;
     end
@@ -842,6 +1000,11 @@ module tb_rename;
     end
     rst_n = 1'b1;
     drive_arch_map();
+    if (walk_started >= 0) begin
+      walk_running = walk_started;
+      walk_started = -1;
+    end
+    drive_walk();
     for (int t = 0; t < NumThreads; t++) begin
       free_before[t][0] = model.free_count(t, ClassInt);
       free_before[t][1] = model.free_count(t, ClassFp);
@@ -850,6 +1013,39 @@ module tb_rename;
     // Full flush of one thread
     if (flush_per_mille > 0 && ($urandom % 1000) < flush_per_mille) begin
       flush_thread = only_thread >= 0 ? only_thread : $urandom % NumThreads;
+      if (cycle <= repair_cycle[flush_thread] + 1 || walk_cycle[flush_thread] >= 0) flush_thread = -1;
+    end
+
+    // Partial flush of a repair, one cycle after its resolution
+    for (int t = 0; t < NumThreads; t++) begin
+      if (pf_cycle[t] != cycle) continue;
+      flush.valid[t] = 1'b1;
+      flush.all[t] = 1'b0;
+      flush.age[t] = pf_age[t];
+      flush.branch_id[t] = rob_id_t'($urandom);
+    end
+
+    // Mispredicts, chosen before the bundle so that a bundle of the thread in
+    // R1 in this cycle is squashed
+    for (int t = 0; t < NumThreads; t++) begin
+      int pick[$];
+      if (mispredict_percent == 0 || !run_resolve || t == flush_thread || cycle <= repair_cycle[t] + 1) continue;
+      if (!chance(mispredict_percent)) continue;
+      if (walk_cycle[t] >= 0) continue;
+      for (int i = 0; i < model.window[t].size(); i++) begin
+        if (model.window[t][i].needs_resolve && !model.window[t][i].resolved && model.window[t][i].seen &&
+            (model.window[t][i].seen_ckpt.valid || walk_percent > 0) && model.window[t][i].ready_cycle - 2 <= cycle)
+          pick.push_back(i);
+      end
+      if (walk_percent > 0) begin
+        int bare[$];
+        foreach (pick[k]) if (!model.window[t][pick[k]].seen_ckpt.valid) bare.push_back(pick[k]);
+        if (bare.size() > 0) pick = bare;
+      end
+      if (pick.size() > 0) mispredict_at[t] = pick[$urandom%pick.size()];
+      if (mispredict_at[t] >= 0 && !model.window[t][mispredict_at[t]].seen_ckpt.valid &&
+          (!chance(walk_percent) || walk_cycle[0] >= 0 || walk_cycle[1] >= 0 || (t == 1 && mispredict_at[0] >= 0)))
+        mispredict_at[t] = -1;
     end
 
     // Bundle of one thread
@@ -859,11 +1055,18 @@ module tb_rename;
         int t = (first + k) % NumThreads;
         int n;
         if (t == flush_thread || (only_thread >= 0 && t != only_thread)) continue;
+        if (cycle == repair_cycle[t] + 1 || hold[t] === 1'b1 || walk_cycle[t] >= 0) continue;
         if (finishing && (stream[t].size() == 0 || !stream[t][0].trace || stream[t][0].lane.trace_start))
           continue;
         if (!finishing) refill(t);
         n = take_count(t);
-        if (n > 0) begin
+        if (n > 0 && mispredict_at[t] >= 0) begin
+          if (chance(50)) begin
+            present_squashed(t, n);
+            squashed_bundle = 1'b1;
+            bundle_thread = t;
+          end
+        end else if (n > 0) begin
           present_bundle(t, n, reads_expected[t]);
           if (!bundle.trace) reads_expected[t] = 0;
           bundle_thread = t;
@@ -874,6 +1077,12 @@ module tb_rename;
     // Resolutions, any covered branch that has left R3, in random order
     for (int t = 0; t < NumThreads; t++) begin
       int pick[$];
+      if (mispredict_at[t] >= 0) begin
+        if (model.window[t][mispredict_at[t]].seen_ckpt.valid) repair_now(t, mispredict_at[t]);
+        else walk_now(t, mispredict_at[t]);
+        continue;
+      end
+      if (cycle == repair_cycle[t] + 1 || walk_cycle[t] >= 0) continue;
       if (!run_resolve || !chance(resolve_percent)) continue;
       for (int i = 0; i < model.window[t].size(); i++) begin
         if (model.window[t][i].needs_resolve && !model.window[t][i].resolved &&
@@ -890,7 +1099,7 @@ module tb_rename;
         int t = (commit_turn + k) % NumThreads;
         int n = 0;
         int limit = 1 + $urandom % CommitWidth;
-        if (t == flush_thread) continue;
+        if (t == flush_thread || walk_cycle[t] >= 0) continue;
         if (commit_percent == 100) limit = CommitWidth;
         while (n < limit && n < model.window[t].size() && model.window[t][n].ready_cycle <= cycle &&
                (!model.window[t][n].needs_resolve ||
@@ -908,6 +1117,7 @@ module tb_rename;
           model.commit_oldest(t, has_dst, cls, prev);
           void'(ages[t].pop_front());
           if (!has_dst) continue;
+          committed_allocs[t][cls]++;
           if (cls == ClassFp) begin
             releases.fp_valid[i] = 1'b1;
             releases.fp_tag[i]   = prev;
@@ -940,7 +1150,18 @@ module tb_rename;
     // Checks on this cycle's outputs
     #1;
     check_outputs();
+    watch_walk_start();
     for (int t = 0; t < NumThreads; t++) begin
+      // Heads restored at the end of cycle 1 show their counts from cycle 2,
+      // and a walk advances them from the commit heads until its end
+      if (cycle == repair_cycle[t] + 1) begin
+        free_before[t][0] -= returned[t][0];
+        free_before[t][1] -= returned[t][1];
+      end
+      if (walk_cycle[t] >= 0 && cycle > walk_cycle[t]) begin
+        free_before[t][0] = avail.int_free[t];
+        free_before[t][1] = avail.fp_free[t];
+      end
       if (avail.int_free[t] != 8'(free_before[t][0]) || avail.fp_free[t] != 8'(free_before[t][1]))
         fail("avail", $sformatf(
              "thread %0d free counts %0d/%0d, expected %0d/%0d",
@@ -954,8 +1175,41 @@ module tb_rename;
         fail("reads", $sformatf(
              "thread %0d map reads %0d, expected %0d", t, map_events.map_reads[t], reads_expected[t]
              ));
-      if (ckpt_events.repair[t] || ckpt_events.walk[t] || ckpt_events.walk_busy[t])
-        fail("events", $sformatf("thread %0d repair or walk event without a mispredict", t));
+      if (ckpt_events.repair[t]) begin
+        repair_events++;
+        if (cycle > repair_cycle[t] + 1)
+          fail("events", $sformatf("thread %0d repair event %0d cycles after its resolution", t,
+                                   cycle - repair_cycle[t]));
+      end
+      if (ckpt_events.walk[t]) walk_events++;
+      if (ckpt_events.walk[t] && cycle != walk_cycle[t] + 1)
+        fail("events", $sformatf("thread %0d walk event outside cycle 1 of a walk", t));
+      if (ckpt_events.walk_busy[t] !== (walk_cycle[t] >= 0 && cycle > walk_cycle[t] && cycle <= walk_end[t]))
+        fail("events", $sformatf("thread %0d walk busy %0b in cycle %0d of a walk ending in %0d", t,
+                                 ckpt_events.walk_busy[t], cycle - walk_cycle[t], walk_end[t] - walk_cycle[t]));
+
+      // Walk: commit paused and rename held through the last walk cycle
+      if (walk_cycle[t] >= 0 && cycle > walk_cycle[t] && cycle <= walk_end[t]) begin
+        if (walk.pause[t] !== 1'b1)
+          fail("walk", $sformatf("thread %0d commit not paused in cycle %0d of its walk", t, cycle - walk_cycle[t]));
+        if (hold[t] !== 1'b1)
+          fail("walk", $sformatf("thread %0d rename not held in cycle %0d of its walk", t, cycle - walk_cycle[t]));
+      end
+      if (walk_cycle[t] >= 0 && cycle == walk_end[t] + 1) begin
+        if (hold[t] !== 1'b0)
+          fail("walk", $sformatf("thread %0d rename still held in the cycle after its last walk cycle", t));
+        walk_cycle[t] = -100;
+      end
+      if (walk_cycle[t] < 0 && walk.pause[t] === 1'b1 && cycle > 4)
+        fail("walk", $sformatf("thread %0d commit paused with no walk", t));
+
+      // Hold in cycle 1 of a repair, and R1 open again in cycle 2
+      if (cycle == repair_cycle[t] + 1 && hold[t] !== 1'b1)
+        fail("repair", $sformatf("thread %0d rename not held in cycle 1 of its repair", t));
+      if (cycle == repair_cycle[t] + 2 && hold[t] !== 1'b0)
+        fail("repair", $sformatf("thread %0d rename still held in cycle 2 of its repair", t));
+      if (cycle > repair_cycle[t] + 2 && cycle > 4 && walk_cycle[t] < 0 && hold[t] !== 1'b0)
+        fail("repair", $sformatf("thread %0d rename held %0d cycles after its repair", t, cycle - repair_cycle[t]));
       if (model.check_partition(t) != 0)
         fail("model", $sformatf(
              "thread %0d free, mapped and awaiting release do not cover_count the share", t));
@@ -1103,8 +1357,9 @@ module tb_rename;
       drain();
     end
 
-    // A branch-free line takes no checkpoint, so with fifteen held the covered
-    // line right behind it takes the last one
+    // With fifteen held, a branch-free line takes the last checkpoint and frees
+    // it one cycle after it has passed R1, so the covered line right behind it
+    // finds none when it shares the bundle or follows in the next cycle
     for (int variant = 0; variant < 2; variant++) begin
       for (int k = 0; k < CkptsPerThread - 1; k++) begin
         push_branch_group(t, 1'b0);
@@ -1168,9 +1423,12 @@ module tb_rename;
            ckpts_seen - seen_before
            ));
 
-    // A checkpoint freed by a resolution is taken by a capture in the next cycle
+    // A resolution frees its checkpoint in the next cycle, so a capture then
+    // finds none and a capture one cycle later takes it
     directed_cycle(t, 0, 0);
     push_branch_group(t, 1'b1);
+    push_branch_group(t, 1'b1);
+    directed_cycle(t, 1, -1);
     directed_cycle(t, 1, -1);
     repeat (latency + 1) directed_cycle(t, 0, -1);
     run_resolve = 1'b1;
@@ -1204,7 +1462,6 @@ module tb_rename;
     void'($value$plusargs("trace_percent=%d", trace_percent));
     ckpt_trace = $test$plusargs("ckpt_trace");
     model = new();
-    void'($value$plusargs("ckpt_free_lag=%d", model.free_lag));
     idle_inputs();
     drive_arch_map();
     rst_n = 1'b0;
@@ -1294,10 +1551,42 @@ module tb_rename;
     resolve_percent = 40;
     drain();
 
+    // Mispredicts repaired from their checkpoints, with flushes and a reset
+    $display("phase repair");
+    mispredict_percent = 25;
+    branch_percent = 20;
+    reset_at = cycle + 1700;
+    reset_length = 2;
+    run(3000);
+    drain();
+    branch_percent = 12;
+
+    // Branchy traffic runs out of checkpoints; the branches without one are
+    // walked when they mispredict
+    $display("phase walk");
+    branch_percent = 35;
+    flush_per_mille = 0;
+    for (int round = 0; round < 8; round++) begin
+      run_resolve = 1'b0;
+      run(150);
+      run_resolve = 1'b1;
+      mispredict_percent = 30;
+      walk_percent = 100;
+      run(200);
+      mispredict_percent = 0;
+      walk_percent = 0;
+    end
+    mispredict_percent = 0;
+    branch_percent = 12;
+    flush_per_mille = 3;
+    drain();
+
     // Final mixed run
     $display("phase mixed-final");
     flush_per_mille = 3;
+    mispredict_percent = 8;
     run(3000);
+    mispredict_percent = 0;
     drain();
     @(negedge clk);
     cycle++;
@@ -1311,14 +1600,16 @@ module tb_rename;
     $display(
         "bundles %0d in, %0d out; uops %0d; spans %0d with %0d live-out reads; checkpoints %0d, denied %0d",
         bundles_in, bundles_out, uops_out, spans, span_reads, ckpts_seen, ckpt_denied);
-    $display("resolutions %0d, releases %0d, flushes %0d, resets %0d", resolutions, released,
-             flushes, resets);
+    $display("resolutions %0d, releases %0d, flushes %0d, resets %0d, repairs %0d (%0d repair events)",
+             resolutions, released, flushes, resets, repairs, repair_events);
+    $display("walks %0d (%0d walk events), trace bundles squashed in R1 to R3 by a repair %0d", walks, walk_events,
+             repairs_in_flight);
+    if (repairs == 0) fail("repair", "no mispredict was repaired");
+    if (walks == 0) fail("walk", "no mispredict was walked");
+    if (walk_events != walks) fail("events", $sformatf("%0d walk events for %0d walks", walk_events, walks));
     foreach (error_kind[k]) $display("errors [%s]: %0d", k, error_kind[k]);
-    if (errors == 0) begin
-      $display("PASS tb_rename seed %0d", seed);
-      $finish;
-    end
-    $display("FAIL tb_rename seed %0d: %0d errors", seed, errors);
+    if (errors == 0) $display("PASS tb_rename seed %0d", seed);
+    else $display("FAIL tb_rename seed %0d: %0d errors", seed, errors);
     // The run ends normally so that coverage is written; the make target
     // fails it on the missing PASS line
     $finish;

@@ -167,9 +167,46 @@ module tb_rob;
 
   // Completions forced by the directed cases
   Uop          force_q[$];
+  Uop          force_later[$];
 
   // Prediction of this cycle, made before stimulus
   bit          p_flush[NumThreads];
+
+  // Partial flush due one cycle after an accepted mispredict
+  int          pf_cycle[NumThreads];
+  age_t        pf_age[NumThreads];
+  pc_t         pf_pc[NumThreads];
+  int          count_partial;
+
+  // Row cut by a partial flush, until it returns; its head may pass dead columns
+  bit          cut_row[RobRows];
+  int          cut_pass_cycle[NumThreads];
+  int          count_cut_late;
+
+  // Walk driven as dsc_ckpt would drive it, and its expected read-out
+  typedef struct packed {
+    bit         valid;
+    map_write_t write;
+  } walk_lane_t;
+  bit          walk_go;
+  bit          walk_running;
+  int          walk_thread;
+  rob_id_t     walk_last;
+  int          walk_start_cycle;
+  int          walk_first_cycle;
+  int          walk_done_cycle;
+  int          walk_pause_until;
+  int          walk_branch_seq;
+  walk_lane_t  walk_expect[$];
+  walk_lane_t  walk_seen[$];
+  logic [CkptsPerThread-1:0] walk_keep_expect;
+  logic [CkptsPerThread-1:0] walk_keep_seen;
+  int          walk_cycles_seen;
+  int          count_walks;
+  int          pause_last[NumThreads];
+  int          committed_allocs[NumThreads][2];
+  int          count_superseded;
+  int          ckpt_valid_rate;
 
   // Counters
   int    count_commits;
@@ -224,10 +261,15 @@ module tb_rob;
       tail_col[t] = 0;
       rows_held_model[t] = 0;
       r_uops[t] = null;
+      pf_cycle[t] = NoCycle;
+      pause_last[t] = NoCycle;
+      cut_pass_cycle[t] = NoCycle;
+      committed_allocs[t] = '{0, 0};
     end
     by_rob.delete();
     row_free_q.delete();
     for (int r = 0; r < RobRows; r++) begin
+      cut_row[r] = 1'b0;
       row_owner[r] = -1;
       row_dead_since[r] = NoCycle;
       row_free_q.push_back(r);
@@ -291,8 +333,8 @@ module tb_rob;
       end
       g.count++;
       if (ends_group(u)) begin
-        g.flush = 1'b1;
-        g.flush_pc = is_serializing(u.e.fu) ? next_pc(u) : u.target;
+        g.flush = is_serializing(u.e.fu);
+        g.flush_pc = next_pc(u);
         g.invalidate = u.e.fu == FuSys && (u.e.op == OpSysFenceI || u.e.op == OpSysSfenceVma);
         break;
       end
@@ -304,7 +346,7 @@ module tb_rob;
   function automatic void predict(int c);
     for (int t = 0; t < NumThreads; t++) begin
       group_t g = group_of(t, c);
-      p_flush[t] = thread_ready(t, c) && g.flush;
+      p_flush[t] = (thread_ready(t, c) && g.flush) || pf_cycle[t] == c;
     end
   endfunction
 
@@ -386,7 +428,9 @@ module tb_rob;
     u.e.op = op;
     u.e.dst = dst;
     u.e.trace = $urandom_range(0, 1);
-    if (fu inside {FuBr, FuJalr}) u.e.ckpt = '{valid: 1'b0, id: ckpt_id_t'($urandom), exit: 2'($urandom)};
+    if (fu inside {FuBr, FuJalr})
+      u.e.ckpt = '{valid: $urandom_range(0, 99) < ckpt_valid_rate && u.seq != walk_branch_seq,
+                   id: ckpt_id_t'($urandom), exit: 2'($urandom)};
     if (is_renamed(dst)) begin
       ptag_t fresh = dst.areg.fp ? free_fp[t].pop_front() : free_int[t].pop_front();
       u.e.dst_tag = '{valid: 1'b1, tag: fresh};
@@ -483,12 +527,17 @@ module tb_rob;
     cur_clear = '0;
     for (int t = 0; t < NumThreads; t++) r_uops[t] = null;
 
-    // Completions forced by a directed case, all in one cycle
-    while (force_q.size() > 0) begin
+    // Completions forced by a directed case, as many as there are lanes and
+    // one resolution per thread; the rest wait for the next cycle
+    while (force_q.size() > 0 && c_uops.size() < NumCompLanes) begin
       Uop        u = force_q.pop_front();
       int        lane;
       complete_t cp;
       if (!by_rob.exists(int'(u.e.rob_id)) || by_rob[int'(u.e.rob_id)] != u || u.comp_cycle != NoCycle) continue;
+      if (u.e.fu inside {FuBr, FuJalr} && !u.resolved && r_uops[u.thread] != null) begin
+        force_later.push_back(u);
+        continue;
+      end
       if (u.e.fu inside {FuBr, FuJalr} && !u.resolved) begin
         resolve_t rs = '0;
         rs.rob_id = u.e.rob_id;
@@ -517,6 +566,7 @@ module tb_rob;
       if (debug) $display("DEBUG  cycle %0d  complete seq %0d rob id %h lane %0d exception %0d", c, u.seq, u.e.rob_id,
                           lane, cp.exception);
     end
+    while (force_later.size() > 0) force_q.push_front(force_later.pop_back());
     if (hold_completions > 0 || complete_rate == 0) return;
     for (int t = 0; t < NumThreads; t++)
       foreach (prog[t][i])
@@ -673,6 +723,12 @@ module tb_rob;
 
       // Rows may leave the count before their release reaches dispatch
       rows_ok = int'(rob_if.rows_held[t]) <= max3(v[0].rows, v[1].rows, v[2].rows);
+      // The head passes a cut row's dead columns in one cycle, and shows no
+      // uop in that cycle
+      if (c - cut_pass_cycle[t] <= 2) begin
+        v[1] = view_of(t, c - 2);
+        v[3] = '0;
+      end
       for (int k = 0; k < 5; k++) begin
         head_ok[k] = rob_if.head_valid[t] == v[k].head_valid && (!v[k].head_valid || rob_if.head_age[t] == v[k].head_age);
         oldest_ok[k] = flush_if.oldest_valid[t] == v[k].head_valid &&
@@ -698,6 +754,26 @@ module tb_rob;
     end
   endfunction
 
+  // Full flush of the committing thread, else a partial flush due this cycle
+  function automatic void check_flush(int c, int t, group_t g);
+    for (int k = 0; k < NumThreads; k++) begin
+      bit   full = (k == t) && g.flush;
+      bit   partial = !full && pf_cycle[k] == c;
+      bit   want = full || partial;
+      age_t age = full ? age_t'(0) : pf_age[k];
+      pc_t  pc = full ? g.flush_pc : pf_pc[k];
+      if (flush_valid[k] != want || (want && flush_all[k] != full))
+        fail($sformatf("thread %0d flush %0d all %0d, model %0d all %0d", k, flush_valid[k], flush_all[k], want, full));
+      else if (want && (flush_age[k] != age || flush_pc[k] != pc))
+        fail($sformatf("thread %0d flush age %0d pc %h, model %0d %h", k, flush_age[k], flush_pc[k], age, pc));
+      if (flush_if.valid[k] != flush_valid[k] ||
+          (want && (flush_if.all[k] != full || flush_if.age[k] != age)))
+        fail($sformatf("thread %0d flush interface differs from the port", k));
+    end
+    if (flush_if.invalidate != (t >= 0 && g.flush && g.invalidate))
+      fail($sformatf("invalidate %0d, model %0d", flush_if.invalidate, t >= 0 && g.flush && g.invalidate));
+  endfunction
+
   // Compare the commit, trap, flush and release outputs with the model
   function automatic void check_commit(int c, output group_t g);
     bit     may[NumThreads];
@@ -715,8 +791,10 @@ module tb_rob;
     int     fp_commits = 0;
     g = '0;
     for (int k = 0; k < NumThreads; k++) begin
-      may[k] = thread_ready(k, c, 1);
-      must[k] = thread_ready(k, c, LagMax);
+      bit passing = c - cut_pass_cycle[k] <= 1;
+      for (int r = 0; r < RobRows; r++) if (rob_if.row_release[r] && cut_row[r] && row_owner[r] == k) passing = 1'b1;
+      may[k] = thread_ready(k, c, 1) && pause_last[k] != c - 1;
+      must[k] = thread_ready(k, c, LagMax) && pause_last[k] < c - LagMax && !passing;
     end
     chosen = (commit_valid != '0) ? int'(commit_thread) : trap_valid ? int'(trap.thread) : -1;
     if (debug && (chosen >= 0 || flush_valid != '0))
@@ -727,7 +805,7 @@ module tb_rob;
     if (chosen < 0) begin
       if (must[0] || must[1]) fail($sformatf("no commit while thread %0d has been ready for %0d cycles",
                                              must[0] ? 0 : 1, LagMax));
-      if (flush_valid != '0) fail($sformatf("flush %b without a commit or trap", flush_valid));
+      check_flush(c, -1, g);
       if (flush_if.invalidate) fail("invalidate without a commit");
       if (release_if.valid && (release_if.int_valid != '0 || release_if.fp_valid != '0))
         fail("tags released with no commit");
@@ -737,8 +815,9 @@ module tb_rob;
 
     // Thread choice
     t = chosen;
+    if (pause_last[t] == c - 1 && commit_valid != '0) fail($sformatf("thread %0d commits while its walk pauses it", t));
     if (!may[t]) begin
-      fail($sformatf("thread %0d commits but its oldest uop has not completed", t));
+      if (pause_last[t] != c - 1) fail($sformatf("thread %0d commits but its oldest uop has not completed", t));
       return;
     end
     if (must[0] && must[1]) begin
@@ -770,10 +849,10 @@ module tb_rob;
     if (g.trap) begin
       g.flush = 1'b1;
       g.flush_pc = '0;
-    end else if (g.count > 0 && ends_group(prog[t][g.count-1])) begin
+    end else if (g.count > 0 && is_serializing(prog[t][g.count-1].e.fu)) begin
       Uop u = prog[t][g.count-1];
       g.flush = 1'b1;
-      g.flush_pc = is_serializing(u.e.fu) ? next_pc(u) : u.target;
+      g.flush_pc = next_pc(u);
       g.invalidate = u.e.fu == FuSys && (u.e.op == OpSysFenceI || u.e.op == OpSysSfenceVma);
     end
 
@@ -827,18 +906,7 @@ module tb_rob;
       if (commit_if.trap_valid != 1'b1 || commit_if.trap != trap) fail("trap on the commit interface differs");
     end
 
-    // Flush
-    for (int k = 0; k < NumThreads; k++) begin
-      bit want = (k == t) && g.flush;
-      if (flush_valid[k] != want || (want && !flush_all[k]))
-        fail($sformatf("thread %0d flush %0d all %0d, model %0d", k, flush_valid[k], flush_all[k], want));
-      else if (want && (flush_age[k] != '0 || flush_pc[k] != g.flush_pc))
-        fail($sformatf("thread %0d flush age %0d pc %h, model 0 %h", k, flush_age[k], flush_pc[k], g.flush_pc));
-      if (flush_if.valid[k] != flush_valid[k] || (want && (flush_if.all[k] != 1'b1 || flush_if.age[k] != '0)))
-        fail($sformatf("thread %0d flush interface differs from the port", k));
-    end
-    if (flush_if.invalidate != (g.flush && g.invalidate))
-      fail($sformatf("invalidate %0d, model %0d", flush_if.invalidate, g.flush && g.invalidate));
+    check_flush(c, t, g);
 
     // Releases in commit order, per class
     for (int i = 0; i < CommitWidth; i++) begin
@@ -858,6 +926,8 @@ module tb_rob;
         foreach (got_fp[i]) text = {text, $sformatf(" %0d", tag_index(got_fp[i]))};
         fail($sformatf("released tags differ, model | seen:%s", text));
       end
+      committed_allocs[t][0] += int_commits;
+      committed_allocs[t][1] += fp_commits;
       if (int'(release_if.int_commits) != int_commits || int'(release_if.fp_commits) != fp_commits)
         fail($sformatf("committed allocations %0d/%0d, model %0d/%0d", release_if.int_commits, release_if.fp_commits,
                        int_commits, fp_commits));
@@ -905,11 +975,32 @@ module tb_rob;
           u.tval = comp[l].tval;
         end
     end
+
+    // Partial flush due this cycle, unless a full flush of the thread wins
+    for (int k = 0; k < NumThreads; k++) begin
+      if (pf_cycle[k] != c) continue;
+      pf_cycle[k] = NoCycle;
+      if (g.valid && g.flush && g.thread == k) begin
+        count_superseded++;
+        continue;
+      end
+      partial_flush(k, pf_age[k]);
+    end
+
+    // Resolutions of uops still live are accepted; a mispredict flushes next cycle
     for (int k = 0; k < NumThreads; k++)
       if (r_uops[k] != null) begin
-        r_uops[k].resolved = 1'b1;
-        r_uops[k].mispredict = resolve_if.res[k].mispredict;
-        r_uops[k].target = resolve_if.res[k].target;
+        Uop u = r_uops[k];
+        bit live = by_rob.exists(int'(u.e.rob_id)) && by_rob[int'(u.e.rob_id)] == u;
+        if (!live || (g.valid && g.flush && g.thread == k)) continue;
+        u.resolved = 1'b1;
+        u.mispredict = resolve_if.res[k].mispredict;
+        u.target = resolve_if.res[k].target;
+        if (u.mispredict) begin
+          pf_cycle[k] = c + 1;
+          pf_age[k] = u.e.age + 1'b1;
+          pf_pc[k] = u.target;
+        end
       end
 
     // Dispatch
@@ -931,6 +1022,40 @@ module tb_rob;
     end
   endfunction
 
+  // Squash the uops at or younger than age; map and free tags as serial rename
+  // leaves them at the branch, and the next dispatch opens a new row
+  function automatic void partial_flush(int t, age_t age);
+    bit used[NumTags];
+    int ibase = t * IntPregsPerThr;
+    int fbase = t * FpPregsPerThr;
+    count_partial++;
+    while (prog[t].size() > 0 && !age_younger(age, prog[t][$].e.age)) retire_entry(prog[t].pop_back(), 0);
+    spec_map[t] = arch_map[t];
+    foreach (used[i]) used[i] = 1'b0;
+    for (int r = 0; r < NumArchRegs; r++) used[tag_index(arch_map[t][r])] = 1'b1;
+    foreach (prog[t][i]) if (is_renamed(prog[t][i].e.dst)) begin
+      spec_map[t][map_index(prog[t][i].e.dst.areg)] = prog[t][i].e.dst_tag.tag;
+      used[tag_index(prog[t][i].e.dst_tag.tag)] = 1'b1;
+    end
+    free_int[t].delete();
+    free_fp[t].delete();
+    for (int i = 0; i < IntPregsPerThr; i++) begin
+      ptag_t tag = '{fp: 1'b0, idx: preg_idx_t'(ibase + i)};
+      if (!used[tag_index(tag)]) free_int[t].push_back(tag);
+    end
+    for (int i = 0; i < FpPregsPerThr; i++) begin
+      ptag_t tag = '{fp: 1'b1, idx: preg_idx_t'(fbase + i)};
+      if (!used[tag_index(tag)]) free_fp[t].push_back(tag);
+    end
+    if (prog[t].size() > 0) begin
+      int row = int'(prog[t][$].e.rob_id[RobIdWidth-1:RobColWidth]);
+      if (int'(prog[t][$].e.rob_id[RobColWidth-1:0]) < RobCols - 1) cut_row[row] = 1'b1;
+    end
+    next_age[t] = age;
+    tail_row[t] = -1;
+    tail_col[t] = 0;
+  endfunction
+
   function automatic void retire_entry(Uop u, int c);
     int row = int'(u.e.rob_id[RobIdWidth-1:RobColWidth]);
     by_rob.delete(int'(u.e.rob_id));
@@ -949,10 +1074,13 @@ module tb_rob;
         if (by_rob.exists(int'({RobRowWidth'(row), RobColWidth'(col)}))) live = 1'b1;
       if (released) begin
         int t = row_owner[row];
+        if (debug) $display("DEBUG  cycle %0d  row %0d of thread %0d released", c, row, t);
         if (live) fail($sformatf("row %0d released with a live uop", row));
         if (d_valid && d_thread == t && tail_row[t] == row && d_uops.size() > 0 &&
             int'(d_uops[$].e.rob_id[RobIdWidth-1:RobColWidth]) == row)
           fail($sformatf("row %0d released in the cycle it is written", row));
+        if (cut_row[row]) cut_pass_cycle[t] = c;
+        cut_row[row] = 1'b0;
         row_owner[row] = -1;
         row_dead_since[row] = NoCycle;
         rows_held_model[t]--;
@@ -966,12 +1094,95 @@ module tb_rob;
       if (!live && (tail_row[row_owner[row]] != row || tail_col[row_owner[row]] == RobCols)) begin
         if (row_dead_since[row] == NoCycle) row_dead_since[row] = c;
         else if (c - row_dead_since[row] > ReleaseLimit) begin
-          fail($sformatf("row %0d of thread %0d empty since cycle %0d and not released", row, row_owner[row],
+          if (cut_row[row]) count_cut_late++;
+          fail($sformatf("%srow %0d of thread %0d empty since cycle %0d and not released",
+                         cut_row[row] ? "cut " : "", row, row_owner[row],
                          row_dead_since[row]));
           row_dead_since[row] = c + 1000;
         end
       end else row_dead_since[row] = NoCycle;
     end
+  endfunction
+
+  // ===========================================================================
+  // Walk port
+  // ===========================================================================
+
+  function automatic void drive_walk(int c);
+    if (walk_go) begin
+      walk_go = 1'b0;
+      walk_running = 1'b1;
+      walk_start_cycle = c;
+      walk_first_cycle = NoCycle;
+      walk_done_cycle = NoCycle;
+      walk_pause_until = c + 1000;
+      walk_seen.delete();
+      walk_keep_seen = '0;
+      walk_cycles_seen = 0;
+      walk_if.start = 1'b1;
+    end
+    if (walk_running || c <= walk_pause_until) begin
+      walk_if.thread = thread_t'(walk_thread);
+      walk_if.last = walk_last;
+    end
+    if (c <= walk_pause_until) begin
+      walk_if.pause[walk_thread] = 1'b1;
+      pause_last[walk_thread] = c;
+    end
+  endfunction
+
+  // Entries oldest first up to the branch, six a cycle, done with the last
+  function automatic void check_walk(int c);
+    int lanes = 0;
+    if (!walk_running) begin
+      if (walk_if.lane_valid != '0 || walk_if.done) fail("walk lanes or done without a walk");
+      return;
+    end
+    for (int i = 0; i < WalkWidth; i++) begin
+      if (!walk_if.lane_valid[i]) continue;
+      if (i != lanes) fail($sformatf("walk lanes %b not contiguous", walk_if.lane_valid));
+      lanes++;
+      walk_seen.push_back('{valid: walk_if.lane[i].valid, write: walk_if.lane[i]});
+    end
+    if (lanes > 0) begin
+      if (walk_first_cycle == NoCycle) walk_first_cycle = c;
+      walk_cycles_seen++;
+      walk_keep_seen |= walk_if.keep;
+    end
+    if (c > walk_start_cycle + 40) begin
+      fail("walk not done within 40 cycles");
+      walk_running = 1'b0;
+      walk_pause_until = c;
+      return;
+    end
+    if (!walk_if.done) return;
+    walk_done_cycle = c;
+    walk_running = 1'b0;
+    walk_pause_until = c + 1;
+    count_walks++;
+    if (walk_first_cycle == NoCycle || walk_first_cycle > walk_start_cycle + 1)
+      fail($sformatf("walk started in %0d read its first entries in %0d", walk_start_cycle, walk_first_cycle));
+    if (walk_seen.size() != walk_expect.size())
+      fail($sformatf("walk read %0d entries, model %0d", walk_seen.size(), walk_expect.size()));
+    else
+      foreach (walk_expect[i]) begin
+        walk_lane_t w = walk_expect[i];
+        walk_lane_t g = walk_seen[i];
+        if (g.write.valid != w.write.valid ||
+            (w.write.valid && (g.write.areg != w.write.areg || g.write.tag != w.write.tag))) begin
+          fail($sformatf("walk entry %0d writes %0d/%0d/%0d, model %0d/%0d/%0d", i, g.write.valid, g.write.areg,
+                         tag_index(g.write.tag), w.write.valid, w.write.areg, tag_index(w.write.tag)));
+          break;
+        end
+      end
+    if (walk_cycles_seen != (walk_expect.size() + WalkWidth - 1) / WalkWidth)
+      fail($sformatf("walk of %0d entries took %0d cycles", walk_expect.size(), walk_cycles_seen));
+    if (walk_keep_seen != walk_keep_expect)
+      fail($sformatf("walk keeps checkpoints %h, model %h", walk_keep_seen, walk_keep_expect));
+    $display("INFO   walk of %0d entries started %0d, read %0d to %0d; commit head %0d/%0d, committed %0d/%0d",
+             walk_expect.size(), walk_start_cycle, walk_first_cycle, c, walk_if.commit_head[walk_thread].int_ptr,
+             walk_if.commit_head[walk_thread].fp_ptr, committed_allocs[walk_thread][0],
+             committed_allocs[walk_thread][1]);
   endfunction
 
   // ===========================================================================
@@ -982,6 +1193,7 @@ module tb_rob;
 
   function automatic void apply_stimulus(int c);
     drive_idle();
+    drive_walk(c);
     predict(c);
     stimulus_complete(c);
     stimulus_dispatch(c);
@@ -1012,6 +1224,11 @@ module tb_rob;
     complete_rate = 6;
     exception_rate = 10;
     mispredict_rate = 0;
+    ckpt_valid_rate = 70;
+    walk_branch_seq = -1;
+    walk_go = 1'b0;
+    walk_running = 1'b0;
+    walk_pause_until = NoCycle;
     serial_rate = 3;
     poison_rate = 0;
     reset_rate = 0;
@@ -1071,6 +1288,7 @@ module tb_rob;
       if (in_reset) check_reset_outputs();
       else begin
         check_commit(cyc, cur_group);
+        check_walk(cyc);
         step(cyc, cur_group);
         check_rows(cyc);
         check_static(cyc);
@@ -1180,22 +1398,172 @@ module tb_rob;
     drain(100);
   endtask
 
-  // Mispredicted branches reach the head with younger uops behind them
-  task automatic case_mispredict_head();
+  // Mispredicts resolved before and at the head: partial flush one cycle after
+  // the resolution, the branch then commits without a flush
+  task automatic case_mispredict_repair();
     complete_rate = 0;
-    for (int round = 0; round < 10; round++) begin
+    ckpt_valid_rate = 100;
+    for (int round = 0; round < 12; round++) begin
       int t = round % 2;
       int first = next_seq;
       request(t, FuAlu, xreg(3));
       request(t, round % 3 == 0 ? FuJalr : FuBr, round % 3 == 0 ? xreg(1) : areg_ref_t'('0));
       request(t, FuAlu, xreg(4));
       close_bundle(3);
-      wait_cycles(3);
+      request(t, FuLoad, xreg(5));
+      request(t, FuAlu, xreg(3));
+      close_bundle(2);
+      wait_cycles(4);
       foreach (prog[t][i]) if (prog[t][i].seq == first + 1) prog[t][i].fail_mispredict = 1'b1;
-      force_complete_thread(t, first, first + 2, -1);
-      wait_cycles(8);
+      if (round < 6) begin
+        // Branch and younger uops first, the older uop later
+        force_complete_thread(t, first + 1, first + 4, -1);
+        wait_cycles(1 + round % 3);
+        force_complete_thread(t, first, first, -1);
+      end else force_complete_thread(t, first, first + 4, -1);
+      wait_cycles(10);
     end
     drain(100);
+    if (count_partial != 12) fail($sformatf("%0d partial flushes, expected 12", count_partial));
+  endtask
+
+  // Partial flushes that cut rows, meet an older mispredict in cycle 1, meet a
+  // trap of an older uop, and drop exceptions recorded on squashed uops
+  task automatic case_partial_flush();
+    complete_rate = 0;
+    ckpt_valid_rate = 100;
+    for (int round = 0; round < 8; round++) begin
+      int t = round % 2;
+      int first = next_seq;
+      for (int i = 0; i < 5; i++) request(t, FuAlu, xreg(1 + i));
+      request(t, FuBr, '0);
+      close_bundle(6);
+      for (int i = 0; i < 3; i++) request(t, FuAlu, xreg(6 + i));
+      request(t, FuBr, '0);
+      request(t, FuFpu, freg(2));
+      close_bundle(5);
+      for (int i = 0; i < 6; i++) request(t, FuLoad, xreg(2 + i));
+      close_bundle(6);
+      wait_cycles(6);
+      foreach (prog[t][i]) begin
+        if (prog[t][i].seq == first + 5 || prog[t][i].seq == first + 9) prog[t][i].fail_mispredict = 1'b1;
+        if (prog[t][i].seq == first + 12) prog[t][i].fail_exception = 1'b1;
+      end
+
+      // Exceptions recorded on uops that the flush squashes
+      force_complete_thread(t, first + 10, first + 16, first + 12);
+      wait_cycles(2);
+
+      // Younger branch first, the older one in its cycle 1
+      force_complete_thread(t, first + 9, first + 9, -1);
+      wait_cycles(1);
+      force_complete_thread(t, first + 5, first + 5, -1);
+      wait_cycles(1);
+      force_complete_thread(t, first + 6, first + 8, -1);
+      wait_cycles(2);
+      force_complete_thread(t, first, first + 4, round % 2 == 0 ? -1 : first + 2);
+      wait_cycles(12);
+    end
+
+    // A trap at the head chosen in the mispredict's cycle 0 wins in cycle 1
+    for (int delay = 0; delay < 6; delay++) begin
+      int t = delay % 2;
+      int first = next_seq;
+      request(t, FuAlu, xreg(3));
+      request(t, FuAlu, xreg(4));
+      request(t, FuBr, '0);
+      request(t, FuAlu, xreg(5));
+      close_bundle(4);
+      wait_cycles(4);
+      foreach (prog[t][i]) if (prog[t][i].seq == first + 2) prog[t][i].fail_mispredict = 1'b1;
+      force_complete_thread(t, first, first, first);
+      wait_cycles(delay);
+      force_complete_thread(t, first + 2, first + 3, -1);
+      wait_cycles(10);
+    end
+    drain(200);
+    $display("INFO   partial flushes %0d, superseded by a full flush %0d", count_partial, count_superseded);
+    if (count_partial < 16) fail($sformatf("only %0d partial flushes", count_partial));
+    if (count_superseded == 0) fail("no partial flush met a trap");
+  endtask
+
+  // Mispredicts without a checkpoint: the walk reads the entries from the
+  // oldest uncommitted one up to the branch while commit of the thread pauses
+  task automatic case_walk();
+    complete_rate = 0;
+    ckpt_valid_rate = 100;
+    for (int round = 0; round < 6; round++) begin
+      int t = round % 2;
+      int first;
+      int older = 2 + 3 * round;
+      int left;
+      Uop branch;
+
+      // Committed history moves the commit heads
+      first = next_seq;
+      for (int i = 0; i < 4; i++) request(t, i == 2 ? FuFpu : FuAlu, i == 2 ? freg(4) : xreg(10 + i));
+      close_bundle(4);
+      wait_cycles(3);
+      force_complete_thread(t, first, first + 3, -1);
+      wait_cycles(8);
+
+      // Older uops with unresolved checkpointed branches, the branch, younger uops
+      first = next_seq;
+      walk_branch_seq = first + older;
+      for (int i = 0; i < older; i++) begin
+        if (i % 4 == 1) request(t, FuBr, '0);
+        else if (i % 4 == 3) request(t, FuLoad, freg(i % 8));
+        else request(t, FuAlu, xreg(1 + i % 9));
+      end
+      request(t, round % 2 ? FuJalr : FuBr, round % 2 ? xreg(1) : areg_ref_t'('0));
+      for (int i = 0; i < 3; i++) request(t, FuAlu, xreg(20 + i));
+      left = older + 4;
+      while (left > 0) begin
+        close_bundle(left > BundleWidth ? BundleWidth : left);
+        left -= BundleWidth;
+      end
+      while (req_bundle_q.size() > 0) wait_cycles(1);
+      wait_cycles(4);
+      branch = null;
+      foreach (prog[t][i]) if (prog[t][i].seq == walk_branch_seq) branch = prog[t][i];
+      if (branch == null || branch.e.ckpt.valid) begin
+        fail("walk case: branch not dispatched without a checkpoint");
+        break;
+      end
+      branch.fail_mispredict = 1'b1;
+      force_complete_thread(t, walk_branch_seq, walk_branch_seq, -1);
+      wait_cycles(1);
+
+      // Cycle 1: start the walk and pause commit of the thread
+      walk_expect.delete();
+      walk_keep_expect = '0;
+      foreach (prog[t][i]) begin
+        Uop u = prog[t][i];
+        walk_lane_t w;
+        if (age_younger(u.e.age, branch.e.age)) break;
+        w = '0;
+        w.valid = 1'b1;
+        w.write.valid = is_renamed(u.e.dst);
+        if (w.write.valid) begin
+          w.write.areg = u.e.dst.areg;
+          w.write.tag = u.e.dst_tag.tag;
+        end
+        walk_expect.push_back(w);
+        if (u != branch && u.e.fu inside {FuBr, FuJalr} && !u.resolved && u.e.ckpt.valid)
+          walk_keep_expect[u.e.ckpt.id] = 1'b1;
+      end
+      walk_thread = t;
+      walk_last = branch.e.rob_id;
+      walk_go = 1'b1;
+      wait_cycles(2);
+      while (walk_running) wait_cycles(1);
+      wait_cycles(2);
+      force_complete_thread(t, first, walk_branch_seq - 1, -1);
+      wait_cycles(12);
+    end
+    walk_branch_seq = -1;
+    drain(200);
+    if (count_walks != 6) fail($sformatf("%0d walks done, expected 6", count_walks));
   endtask
 
   // Both threads up to the last row with partial rows, then drain and refill
@@ -1223,8 +1591,17 @@ module tb_rob;
     drain(2000);
   endtask
 
+  // Random traffic whose branches all resolve as predicted
+  task automatic case_random_predicted();
+    traffic = 1'b1;
+    wait_cycles(max_cycles);
+    traffic = 1'b0;
+    drain(3000);
+  endtask
+
   task automatic case_random();
     traffic = 1'b1;
+    mispredict_rate = 15;
     wait_cycles(max_cycles);
     traffic = 1'b0;
     drain(3000);
@@ -1256,10 +1633,13 @@ module tb_rob;
     @(posedge clk);
     case (test_name)
       "random":           case_random();
+      "random_predicted": case_random_predicted();
       "trap_positions":   case_trap_positions();
       "release_bypass":   case_release_bypass();
       "serializing":      case_serializing();
-      "mispredict_head":  case_mispredict_head();
+      "mispredict_repair": case_mispredict_repair();
+      "partial_flush":    case_partial_flush();
+      "walk":             case_walk();
       "full_occupancy":   case_full_occupancy();
       "reset_mid":        case_reset_mid();
       "poison_drop":      case_poison_drop();
@@ -1267,9 +1647,10 @@ module tb_rob;
     endcase
     wait_cycles(2);
     if (count_commits == 0) fail("nothing committed");
-    $display("%s  tb_rob %s seed %0d: %0d cycles, %0d commits, %0d traps (%0d deferred), %0d flushes, %0d releases, %0d dropped, %0d resets, %0d errors",
+    $display("%s  tb_rob %s seed %0d: %0d cycles, %0d commits, %0d traps (%0d deferred), %0d flushes, %0d releases, %0d dropped, %0d resets, %0d partial flushes, %0d errors",
              errors == 0 ? "PASS" : "FAIL", test_name, seed, cyc, count_commits, count_traps, deferred_traps,
-             count_flushes, count_releases, count_dropped, resets_done, errors);
+             count_flushes, count_releases, count_dropped, resets_done, count_partial, errors);
+    if (count_cut_late > 0) $display("INFO   %0d cut rows not returned after the head reached them", count_cut_late);
     $finish;
   end
 

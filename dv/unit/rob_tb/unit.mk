@@ -18,8 +18,8 @@ rob_tb_flags   := --binary --timing --assert --x-initial unique --x-assign uniqu
 	$(if $(filter 1,$(COVERAGE)),--coverage)
 
 # Cases that must pass, and cases that wait on the design
-rob_tb_cases   := random trap_positions release_bypass serializing full_occupancy poison_drop reset_mid
-rob_tb_pending := mispredict_head
+rob_tb_cases   := random_predicted trap_positions release_bypass serializing full_occupancy poison_drop reset_mid
+rob_tb_pending := random mispredict_repair partial_flush walk
 rob_tb_seeds   := 1 2 3
 
 # $(call rob_tb_run,CASE,SEED)
@@ -43,6 +43,6 @@ test-rob_tb: $(rob_tb_bin)
 	@$(foreach case,$(rob_tb_cases),$(foreach seed,$(rob_tb_seeds),$(call rob_tb_run,$(case),$(seed));))
 
 $(addprefix test-rob_tb_,$(rob_tb_pending)): test-rob_tb_%: $(rob_tb_bin)
-	@$(call rob_tb_run,$*,1)
+	@$(foreach seed,$(rob_tb_seeds),$(call rob_tb_run,$*,$(seed));)
 
 EXTRA_TESTS += $(addprefix test-rob_tb_,$(rob_tb_pending))

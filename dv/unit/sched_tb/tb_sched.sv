@@ -253,7 +253,6 @@ module tb_sched;
   int      count_cancels;
   int      count_flushes;
   int      count_collide_masked;
-  bit      lsq_strict;
   bit      debug;
   int      lsq_misplaced;
 
@@ -278,6 +277,7 @@ module tb_sched;
       3: return fu inside {FuAlu, FuBr, FuJal, FuJalr, FuCsr, FuSys};
       4, 5: return fu == FuLoad;
       6: return fu inside {FuStore, FuAmo};
+      7: return fu == FuFpu;
       default: return fu inside {FuFpu, FuFdiv};
     endcase
   endfunction
@@ -314,6 +314,16 @@ module tb_sched;
 
   function automatic longint key(int cycle, int port);
     return longint'(cycle) * 16 + port;
+  endfunction
+
+  // A serializing uop issues from the cycle after the first cycle in which it
+  // is the oldest uncommitted uop of its thread
+  int      oldest_seq_now[NumThreads] = '{-1, -1};
+  int      oldest_seq_prev[NumThreads] = '{-1, -1};
+
+  function automatic bit serial_due(Rec r);
+    if (!is_serializing(r.ren.uop.fu)) return 1'b1;
+    return oldest_seq_now[r.thread] == r.seq && oldest_seq_prev[r.thread] == r.seq;
   endfunction
 
   function automatic bit serial_ok(Rec r);
@@ -615,10 +625,15 @@ module tb_sched;
       count_flushes++;
     end
 
+    if (debug && flush_now)
+      $display("DEBUG  cycle %0d  flush thread %0d all %0d age %0d", c, flush_thread, flush_all_now, flush_age_now);
+
     // ROB view: oldest uop, occupancy and released rows
     for (int t = 0; t < NumThreads; t++) begin
       int s = oldest_live(t);
       int held = 0;
+      oldest_seq_prev[t] = oldest_seq_now[t];
+      oldest_seq_now[t] = s;
       if (s >= 0) begin
         flush_if.oldest_valid[t] = 1'b1;
         flush_if.oldest_age[t] = rec[s].age;
@@ -914,14 +929,14 @@ module tb_sched;
   endfunction
 
   // A candidate that must be selectable on port p in cycle c (spec timing)
-  function automatic bit must_candidate(Rec r, int p, int c);
+  function automatic bit must_candidate(Rec r, int p, int c, bit with_squashed = 1'b0);
     fu_e fu = r.ren.uop.fu;
     int  bo = bc_off(fu);
     int  co = comp_off(fu);
-    if (!r.in_sched || !r.waiting || r.squashed || pending_squash(r)) return 1'b0;
+    if (!r.in_sched || !r.waiting || r.squashed || (pending_squash(r) && !with_squashed)) return 1'b0;
     if (r.disp_cycle == NoCycle || r.disp_cycle >= c) return 1'b0;
     if (port_bank(p) != r.bank || !port_takes(p, fu)) return 1'b0;
-    if (!operands_ready(r, c) || !serial_ok(r)) return 1'b0;
+    if (!operands_ready(r, c) || !serial_ok(r) || !serial_due(r)) return 1'b0;
     if (bo >= 0 && bc_res.exists(key(c + bo, p))) begin
       if (bc_res[key(c + bo, p)] != r.seq && r.ren.dst_tag.valid) count_collide_masked++;
       return 1'b0;
@@ -929,6 +944,20 @@ module tb_sched;
     if (co >= 0 && comp_res.exists(key(c + co, p))) return 1'b0;
     if (fu == FuLoad && bit_free_count() == 0) return 1'b0;
     return 1'b1;
+  endfunction
+
+  // The specification leaves open whether a port whose oldest candidate is
+  // squashed in this cycle takes the next one, so it may stay idle
+  function automatic bit squash_blocks(int p, int c, Rec r);
+    foreach (rec[s]) begin
+      Rec  q = rec[s];
+      bit  older;
+      if (q == null || q.thread != flush_thread || !flush_now) continue;
+      if (!pending_squash(q)) continue;
+      older = poison_if.demote[q.thread] != poison_if.demote[r.thread] ? !poison_if.demote[q.thread] : q.seq < r.seq;
+      if (older && must_candidate(q, p, c, 1'b1)) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic int bit_free_count();
@@ -975,7 +1004,8 @@ module tb_sched;
                                       r.op_ready[k], r.op_ready_at[k])};
           fail($sformatf("seq %0d issued on port %0d with an operand not ready:%s", s, p, text));
         end
-        if (!serial_ok(r)) fail($sformatf("serializing seq %0d issued while not the oldest", s));
+        if (!serial_ok(r) || !serial_due(r))
+          fail($sformatf("serializing seq %0d issued while not the oldest since the cycle before", s));
         if (bo >= 0 && r.ren.dst_tag.valid && bc_res.exists(key(c + bo, p)))
           fail($sformatf("seq %0d on port %0d collides with seq %0d on the bus in cycle %0d", s, p,
                          bc_res[key(c + bo, p)], c + bo));
@@ -1010,7 +1040,10 @@ module tb_sched;
         if (port_bank(p) != r.bank) continue;
         for (int q = 0; q < NumIssuePorts; q++) if (issued[q] == s) taken = 1'b1;
         if (taken || !must_candidate(r, p, c)) continue;
-        if (issued[p] < 0) fail($sformatf("port %0d idle while seq %0d (%s) is ready", p, s, r.ren.uop.fu.name()));
+        if (issued[p] < 0) begin
+          if (!squash_blocks(p, c, r))
+            fail($sformatf("port %0d idle while seq %0d (%s) is ready", p, s, r.ren.uop.fu.name()));
+        end
         else if (rank_better(r, rec[issued[p]]))
           fail($sformatf("port %0d took seq %0d over older ready seq %0d", p, issued[p], s));
       end
@@ -1058,34 +1091,30 @@ module tb_sched;
     end
   endfunction
 
-  // Memory uops in program order; packing from lane 0 is checked when strict
+  // Lane i announces bundle lane i's memory uop, other lanes stay idle
   function automatic void check_lsq(int c);
-    int lane = 0;
-    int expect_seq[$];
-    if (rename_if.valid)
-      for (int i = 0; i < BundleWidth; i++)
-        if (rename_if.lane_valid[i] && is_memory(rename_if.lane[i].uop.fu))
-          expect_seq.push_back(seq_of_pc[longint'(rename_if.lane[i].uop.pc)]);
+    int announced = 0;
+    int expected = 0;
     for (int i = 0; i < BundleWidth; i++) begin
       Rec r;
-      if (!lsq_alloc_valid[i]) continue;
-      if (lane >= expect_seq.size()) begin
-        fail($sformatf("LSQ lane %0d announces a uop that is not a dispatched memory uop", i));
+      bit memory = rename_if.valid && rename_if.lane_valid[i] && is_memory(rename_if.lane[i].uop.fu);
+      if (memory) expected++;
+      if (!lsq_alloc_valid[i]) begin
+        if (memory) fail($sformatf("LSQ lane %0d idle beside a dispatched %s", i, rename_if.lane[i].uop.fu.name()));
         continue;
       end
-      r = rec[expect_seq[lane]];
-      if (lsq_strict && i != lane) begin
+      announced++;
+      if (!memory) begin
         lsq_misplaced++;
-        fail($sformatf("seq %0d (%s) announced on LSQ lane %0d, expected lane %0d", r.seq, r.ren.uop.fu.name(), i,
-                       lane));
+        fail($sformatf("LSQ lane %0d announces a uop that is not bundle lane %0d's memory uop", i, i));
+        continue;
       end
+      r = rec[seq_of_pc[longint'(rename_if.lane[i].uop.pc)]];
       if (lsq_alloc[i].thread != thread_t'(r.thread) || lsq_alloc[i].rob_id != r.rob_id ||
           lsq_alloc[i].age != r.age || lsq_alloc[i].store != (r.ren.uop.fu != FuLoad))
         fail($sformatf("seq %0d LSQ lane %0d fields differ", r.seq, i));
-      lane++;
     end
-    if (lane != expect_seq.size())
-      fail($sformatf("%0d memory uops dispatched, %0d announced", expect_seq.size(), lane));
+    if (announced != expected) fail($sformatf("%0d memory uops dispatched, %0d announced", expected, announced));
   endfunction
 
   function automatic void check_resolve(int c);
@@ -1594,7 +1623,6 @@ module tb_sched;
 
   // Memory uops behind other uops in a bundle, on both threads
   task automatic case_lsq_lanes();
-    lsq_strict = 1'b1;
     for (int i = 0; i < 6; i++) begin
       spec_t b[$];
       for (int j = 0; j < i; j++) b.push_back(mk(FuAlu, xreg(3), xreg(4)));
@@ -1606,7 +1634,7 @@ module tb_sched;
     wait_quiet(200);
   endtask
 
-  // Two FP divides ready together: FP0 and FP1 both take FP divides
+  // Two FP divides ready together take FP1 in consecutive cycles, one a cycle
   task automatic case_fp_divide_pair();
     for (int round = 0; round < 4; round++) begin
       spec_t b[$];
@@ -1615,9 +1643,11 @@ module tb_sched;
       b.push_back(mk(FuFdiv, freg(11), freg(3), freg(4)));
       first = queue_bundle(round % 2, b);
       wait_cycles(12);
-      if (rec[first].issue_cycle != rec[first].disp_cycle + 1 || rec[first + 1].issue_cycle != rec[first].disp_cycle + 1)
-        fail($sformatf("FP divides dispatched in %0d issued in %0d and %0d", rec[first].disp_cycle,
-                       rec[first].issue_cycle, rec[first + 1].issue_cycle));
+      if (rec[first].issue_cycle != rec[first].disp_cycle + 1 || rec[first + 1].issue_cycle != rec[first].disp_cycle + 2 ||
+          rec[first].issue_port != 8 || rec[first + 1].issue_port != 8)
+        fail($sformatf("FP divides dispatched in %0d issued in %0d and %0d on ports %0d and %0d, expected %0d and %0d on FP1",
+                       rec[first].disp_cycle, rec[first].issue_cycle, rec[first + 1].issue_cycle, rec[first].issue_port,
+                       rec[first + 1].issue_port, rec[first].disp_cycle + 1, rec[first].disp_cycle + 2));
     end
     wait_quiet(200);
   endtask

@@ -18,8 +18,8 @@ sched_tb_flags   := --binary --timing --assert --x-initial unique --x-assign uni
 	$(if $(filter 1,$(COVERAGE)),--coverage)
 
 # Cases that must pass, and cases that wait on the design
-sched_tb_cases   := back_to_back mixed_latency dispatch_bcast hit_clear
-sched_tb_pending := random squash lsq_lanes fp_divide_pair cancel_reserved pointer_chase late_wake_seven
+sched_tb_cases   := back_to_back mixed_latency dispatch_bcast hit_clear random squash lsq_lanes fp_divide_pair
+sched_tb_pending := cancel_reserved pointer_chase late_wake_seven
 sched_tb_seeds   := 1 2 3
 
 # $(call sched_tb_run,CASE,SEED)
