@@ -136,6 +136,7 @@ module dsc_tc
 
   logic      [TcWays-1:0]      tag_valid   [TcSets];
   logic                        f2_valid;
+  logic                        f2_valid_q;
   thread_t                     f2_thread;
   logic                        f2_hit;
   way_t                        f2_way;
@@ -397,13 +398,17 @@ module dsc_tc
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      f2_valid <= 1'b0;
-      f2_hit   <= 1'b0;
+      f2_valid_q <= 1'b0;
+      f2_hit     <= 1'b0;
     end else begin
-      f2_valid <= accept;
-      f2_hit   <= lookup_read;
+      f2_valid_q <= accept;
+      f2_hit     <= lookup_read;
     end
   end
+
+  // The flop can hold anything before the first edge of a reset, so every
+  // output and the ready logic see it through rst_n
+  assign f2_valid = rst_n && f2_valid_q;
 
   dsc_clock_gate u_f2_gate (
       .clk        (clk),

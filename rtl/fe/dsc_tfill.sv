@@ -38,6 +38,10 @@ module dsc_tfill
   logic     [NumThreads-1:0] pop;
   logic     [NumThreads-1:0] holding;
   logic                      encoding;
+  logic                      discard;
+
+  // A disabled trace path keeps nothing, like an invalidate
+  assign discard = flush_if.invalidate || !ctrl_if.trace_en;
 
   // ===========================================================================
   // Capture buffers
@@ -72,7 +76,7 @@ module dsc_tfill
         .flush_age       (flush_if.age[t]),
         .mispredict_valid(resolve_if.valid[t] && resolve_if.res[t].mispredict),
         .mispredict_age  (resolve_if.res[t].age),
-        .invalidate      (flush_if.invalidate),
+        .invalidate      (discard),
         .head_valid      (head_valid[t]),
         .head_entry      (head_entry[t]),
         .head_ctx        (head_ctx[t]),
@@ -86,7 +90,7 @@ module dsc_tfill
     assign head_end[t]   = head_entry[t].block_end;
   end
 
-  assign fill_if.busy = (holding != '0) || encoding;
+  assign fill_if.busy = rst_n && ((holding != '0) || encoding);
 
   // ===========================================================================
   // Encoder
@@ -97,6 +101,7 @@ module dsc_tfill
       .rst_n        (rst_n),
       .enable       (ctrl_if.fill_clock_en),
       .invalidate   (flush_if.invalidate),
+      .trace_en     (ctrl_if.trace_en),
       .head_valid   (head_valid),
       .head_uop     (head_uop),
       .head_start   (head_start),

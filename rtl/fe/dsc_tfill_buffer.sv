@@ -71,6 +71,7 @@ module dsc_tfill_buffer
   slot_t              entry        [Depth];
   logic   [Depth-1:0] pending;
   logic   [Depth-1:0] bad;
+  logic   [Depth-1:0] cut;
   index_t             head;
   index_t             confirm;
   index_t             tail;
@@ -186,6 +187,23 @@ module dsc_tfill_buffer
     end
   end
 
+  // A block that loses a group, or is followed by a block start before its
+  // end, is cut at its last held entry, which then ends the block as a bad
+  // entry. Without the mark, retired entries of a block that never ends stay
+  // ahead of the head and can fill the buffer for good.
+  count_t kept;
+  count_t popped;
+  logic   tail_open;
+  logic   cut_now;
+  index_t cut_index;
+  logic   cut_ready;
+
+  assign cut_index = wrap_sub(tail_now, count_t'(1));
+  assign tail_open = (count_now != popped) && !entry[cut_index].uop.block_end && !cut[cut_index];
+  assign cut_now   = tail_open && (((keep != '0) && (!enable || overflow) && !skip)
+      || (group_write && packed_valid[0] && packed_lane[0].block_start));
+  assign cut_ready = cut_now && (!pending[cut_index] || confirmed[cut_index]);
+
   index_t [BundleWidth-1:0] position;
 
   for (genvar r = 0; r < BundleWidth; r++) begin : g_position
@@ -254,7 +272,7 @@ module dsc_tfill_buffer
       run = run && match && (count_t'(j) < unconfirmed_now) && !(flush_valid && flush_all);
       if (run) begin
         retired        = retired + count_t'(1);
-        block_ends     = block_ends + count_t'(entry[idx].uop.block_end);
+        block_ends     = block_ends + count_t'(entry[idx].uop.block_end || cut[idx]);
         confirmed[idx] = 1'b1;
       end
     end
@@ -264,9 +282,6 @@ module dsc_tfill_buffer
   // Pointers
   // ===========================================================================
 
-  count_t kept;
-  count_t popped;
-
   assign kept   = count_t'($countones(write_lanes));
   assign popped = count_t'(pop && head_valid);
 
@@ -274,6 +289,7 @@ module dsc_tfill_buffer
     if (!rst_n || invalidate) begin
       pending      <= '0;
       bad          <= '0;
+      cut          <= '0;
       head         <= '0;
       confirm      <= '0;
       tail         <= '0;
@@ -285,13 +301,17 @@ module dsc_tfill_buffer
     end else begin
       pending <= (pending & ~squash & ~confirmed) | written;
       bad <= (bad | marked) & ~written;
+      for (int i = 0; i < Depth; i++) begin
+        cut[i] <= (cut[i] || (cut_now && (cut_index == index_t'(i)))) && !written[i];
+      end
+
       head <= wrap_add(head, popped);
       confirm <= wrap_add(confirm, retired);
       tail <= wrap_add(tail_now, kept);
       count <= count_now + kept - popped;
       unconfirmed <= unconfirmed_now + kept - retired;
       trim_mask <= squash;
-      ready_blocks <= ready_blocks + block_ends
+      ready_blocks <= ready_blocks + block_ends + count_t'(cut_ready)
           - count_t'(pop && head_valid && head_entry.block_end);
       if (flush_valid || mispredict_valid || (keep != '0 && (!enable || overflow))) begin
         skip <= 1'b1;
@@ -326,9 +346,13 @@ module dsc_tfill_buffer
 
   // The trim pending on count and unconfirmed cancels in the difference
   assign head_valid = (count != unconfirmed) && (ready_blocks != '0);
-  assign head_entry = head_slot.uop;
+  always_comb begin
+    head_entry           = head_slot.uop;
+    head_entry.block_end = head_slot.uop.block_end || cut[head];
+  end
+
   assign head_ctx   = head_slot.ctx;
-  assign head_bad   = bad[head];
+  assign head_bad   = bad[head] || cut[head];
   assign holding    = count_now != '0;
 
 endmodule

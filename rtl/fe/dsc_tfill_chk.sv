@@ -15,6 +15,7 @@ module dsc_tfill_chk
     input ttag_t                        fill_tag,
     input tline_t                       fill_line,
     input logic                         invalidate,
+    input logic                         trace_en,
     input logic                         notice_valid,
     input logic                         enable,
     input logic                         installing,
@@ -50,9 +51,9 @@ module dsc_tfill_chk
   assert property (fill_valid |-> fill_tag.valid && (fill_tag.count != '0)
       && (fill_tag.count <= 5'(TraceSlots)) && (fill_line.head.count == fill_tag.count));
   a_notice :
-  assert property (fill_valid && fill_ready && !invalidate |=> notice_valid);
+  assert property (fill_valid && fill_ready && !invalidate && trace_en |=> notice_valid);
   a_no_notice :
-  assert property (!(fill_valid && fill_ready && !invalidate) |=> !notice_valid);
+  assert property (!(fill_valid && fill_ready && !invalidate && trace_en) |=> !notice_valid);
   a_invalidate_drops :
   assert property (invalidate |=> !fill_valid);
 
@@ -76,7 +77,12 @@ module dsc_tfill_chk
 
     // The encoder takes a retired uop every cycle that it can
     a_progress :
-    assert property (enable && !installing && !invalidate && (head_valid != '0) |-> pop != '0);
+    assert property (enable && trace_en && !installing && !invalidate && (head_valid != '0)
+        |-> pop != '0);
+
+    // A disabled trace path holds no captured uop
+    a_disabled_empty :
+    assert property (!trace_en |=> count[t] == '0);
   end
 
 endmodule
@@ -92,6 +98,7 @@ bind dsc_tfill dsc_tfill_chk #(
     .fill_tag    (fill_if.tag),
     .fill_line   (fill_if.line),
     .invalidate  (flush_if.invalidate),
+    .trace_en    (ctrl_if.trace_en),
     .notice_valid(fill_valid),
     .enable      (ctrl_if.fill_clock_en),
     .installing  (u_encode.installing),

@@ -9,6 +9,7 @@ module dsc_tfill_encode
     input logic rst_n,
     input logic enable,
     input logic invalidate,
+    input logic trace_en,
 
     // Oldest retired entry of each thread
     input  logic [NumThreads-1:0] head_valid,
@@ -102,7 +103,7 @@ module dsc_tfill_encode
     end
   end
 
-  assign step        = enable && !installing && head_valid[chosen] && !invalidate;
+  assign step        = enable && trace_en && !installing && head_valid[chosen] && !invalidate;
   assign entry_uop   = head_uop[chosen];
   assign entry_start = head_start[chosen];
   assign entry_end   = head_end[chosen];
@@ -282,6 +283,15 @@ module dsc_tfill_encode
       building   <= 1'b0;
       installing <= 1'b0;
       dropped    <= 1'b0;
+    end else if (!trace_en) begin
+      // A presented install has claimed its way in the trace cache, so it is
+      // written to keep that way consistent, but it gives no notice
+      busy     <= 1'b0;
+      building <= 1'b0;
+      dropped  <= 1'b0;
+      if (installing && fill_if.ready) begin
+        installing <= 1'b0;
+      end
     end else begin
       if (step) begin
         current <= chosen;
@@ -334,7 +344,7 @@ module dsc_tfill_encode
   end
 
   assign active               = busy || installing;
-  assign fill_if.valid        = installing;
+  assign fill_if.valid        = rst_n && installing;
   assign fill_if.set          = line.head.seg_base[0][TcSetWidth:1];
   assign fill_if.tag.valid    = 1'b1;
   assign fill_if.tag.thread   = block_thread;
@@ -344,14 +354,20 @@ module dsc_tfill_encode
   assign fill_if.tag.dirs     = line.head.dirs;
   assign fill_if.tag.count    = slots;
 
-  // Notice one cycle after the write, never for a write lost to an invalidate
+  // Notice one cycle after the write, never for a write lost to an invalidate.
+  // The flop is seen through rst_n, since it holds anything before the first
+  // edge of a reset.
+  logic fill_valid_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fill_valid <= 1'b0;
+      fill_valid_q <= 1'b0;
     end else begin
-      fill_valid <= installing && fill_if.ready && !invalidate;
+      fill_valid_q <= installing && fill_if.ready && !invalidate && trace_en;
     end
   end
+
+  assign fill_valid = rst_n && fill_valid_q;
 
   always_ff @(posedge clk) begin
     if (installing && fill_if.ready) begin

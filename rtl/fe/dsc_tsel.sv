@@ -181,6 +181,7 @@ module dsc_tsel
   // ===========================================================================
 
   logic                                           bundle_valid;
+  logic                                           bundle_valid_q;
   thread_t                                        bundle_thread;
   logic         [NumThreads-1:0]                  held_trace;
   ctx_t         [NumThreads-1:0]                  held_ctx;
@@ -197,13 +198,16 @@ module dsc_tsel
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bundle_valid  <= 1'b0;
-      bundle_thread <= '0;
+      bundle_valid_q <= 1'b0;
+      bundle_thread  <= '0;
     end else begin
-      bundle_valid  <= select_valid;
-      bundle_thread <= pick;
+      bundle_valid_q <= select_valid;
+      bundle_thread  <= pick;
     end
   end
+
+  // Held low through rst_n, also before the first clock edge of a reset
+  assign bundle_valid = rst_n && bundle_valid_q;
 
   // Each thread's candidate is registered whenever the thread holds uops, and
   // R1 shows the one picked. The pick then drives one register bit instead of

@@ -416,8 +416,47 @@ module tb_dsc_tc;
   endtask
 
   // ===========================================================================
+  // Outputs in reset, also before the first clock edge
+  // ===========================================================================
+
+  int n_reset_checks = 0;
+
+  task automatic check_reset_outputs(string when);
+    n_reset_checks++;
+    if (tresp_valid !== 1'b0) fail($sformatf("tresp_valid %b in reset (%s)", tresp_valid, when));
+    if (line_if.valid !== 1'b0) fail($sformatf("line valid %b in reset (%s)", line_if.valid, when));
+    if (treq_ready !== '0) fail($sformatf("treq_ready %b in reset (%s)", treq_ready, when));
+    if (fill_if.ready !== 1'b0) fail($sformatf("fill ready %b in reset (%s)", fill_if.ready, when));
+    if (event_if.lookup !== '0 || event_if.hit !== '0)
+      fail($sformatf("lookup or hit event in reset (%s)", when));
+  endtask
+
+  initial begin
+    #1;
+    check_reset_outputs("time zero");
+  end
+
+  always @(negedge clk or negedge rst_n) begin
+    #1;
+    if (!rst_n) check_reset_outputs("rst_n low");
+  end
+
+  // ===========================================================================
   // Directed cases
   // ===========================================================================
+
+  // A request taken just before rst_n falls shows no response in reset
+  task automatic case_reset_response();
+    int waited;
+    request(1, pc_pool[2], ctx_pool[0], 3'b000, waited);
+    rst_n = 0;
+    #1;
+    if (tresp_valid !== 1'b0) fail("response of a request taken before reset shown in reset");
+    check_reset_outputs("request in F2");
+    repeat (2) @(negedge clk);
+    rst_n = 1;
+    wait_cycles(2);
+  endtask
 
   // A thread whose queue is full (held at its cap) is not taken, the other is
   task automatic case_ready_at_cap();
@@ -758,6 +797,7 @@ module tb_dsc_tc;
     case_plru();
     case_redirect_priority();
     case_throughput();
+    case_reset_response();
     for (int run = 0; run < 3; run++) random_traffic(20000, seed * 16 + run);
 
     if (n_hits == 0 || n_fills == 0 || n_invalidates == 0 || n_fill_waits == 0 || n_bubbles == 0 ||

@@ -225,6 +225,9 @@ module tb_dsc_tfill;
   int flush_rate = 0;
   int mispredict_rate = 0;
   int invalidate_rate = 0;
+  int disable_rate = 0;
+  int disabled_left = 0;
+  int n_disables;
   int ready_rate = 80;
   int gate_rate = 0;
   int inflight_limit = 24;
@@ -381,6 +384,18 @@ module tb_dsc_tfill;
            blocks[id].committed == blocks[id].uops.size();
   endfunction
 
+  // Block the scoreboard matches to an install of the thread
+  function automatic int presented_block(int t);
+    foreach (thread_blocks[t][i]) begin
+      automatic int cand = thread_blocks[t][i];
+      if (installable(cand) && !blocks[cand].installed) return cand;
+      if (!blocks[cand].dropped && !blocks[cand].malformed && !blocks[cand].installed &&
+          !(blocks[cand].dispatched_all && blocks[cand].committed == blocks[cand].uops.size()))
+        return -1;
+    end
+    return -1;
+  endfunction
+
   bit     notice_due;
   int     notice_block;
 
@@ -431,7 +446,7 @@ module tb_dsc_tfill;
           blocks[id].installed = 1;
           void'(thread_blocks[t].pop_front());
           n_installed++;
-          notice_due = 1;
+          notice_due = ctrl_if.trace_en;
           notice_block = id;
         end
       end
@@ -474,6 +489,12 @@ module tb_dsc_tfill;
     resolve_if.valid = '0;
     fill_if.ready = $urandom_range(0, 99) < ready_rate;
     ctrl_if.fill_clock_en = $urandom_range(0, 99) >= gate_rate;
+    if (disabled_left == 0 && $urandom_range(0, 999) < disable_rate) begin
+      disabled_left = $urandom_range(1, 12);
+      n_disables++;
+    end
+    ctrl_if.trace_en = disabled_left == 0;
+    if (disabled_left > 0) disabled_left--;
 
     // Dispatch of one thread: a decode group of a block, or trace-path uops
     cap_thread = $urandom_range(0, 1);
@@ -599,6 +620,17 @@ module tb_dsc_tfill;
           blocks[inflight[cap_thread][i].block].dropped = 1;
     end
 
+    // Trace path disabled: everything captured goes, except an install already
+    // presented, whose way the trace cache has claimed; it is written without
+    // a notice
+    if (!ctrl_if.trace_en) begin
+      int keep_id = fill_if.valid ? presented_block(int'(fill_if.tag.thread)) : -1;
+      foreach (blocks[i])
+        if (blocks[i].any_captured && !blocks[i].installed && i != keep_id) blocks[i].dropped = 1;
+      abandon(0);
+      abandon(1);
+    end
+
     // fence.i or sfence.vma commit: everything captured and not installed goes
     if ($urandom_range(0, 9999) < invalidate_rate) begin
       flush_if.invalidate = 1;
@@ -664,6 +696,8 @@ module tb_dsc_tfill;
     int saved_capture = capture_rate;
     int saved_flush = flush_rate, saved_mis = mispredict_rate, saved_inv = invalidate_rate;
     int saved_gate = gate_rate;
+    int saved_disable = disable_rate;
+    disable_rate = 0;
     capture_rate = 0;
     flush_rate = 0;
     mispredict_rate = 0;
@@ -676,6 +710,7 @@ module tb_dsc_tfill;
     mispredict_rate = saved_mis;
     invalidate_rate = saved_inv;
     gate_rate = saved_gate;
+    disable_rate = saved_disable;
     commit_rate = 60;
   endtask
 
@@ -716,6 +751,25 @@ module tb_dsc_tfill;
       if (inflight[t][i].cycle == cycle && inflight[t][i].block >= 0) blocks[inflight[t][i].block].dropped = 1;
     if (current[t] >= 0) blocks[current[t]].dropped = 1;
   endtask
+
+  // ===========================================================================
+  // Outputs in reset, also before the first clock edge
+  // ===========================================================================
+
+  task automatic check_reset_outputs(string when);
+    if (fill_valid !== 1'b0) fail($sformatf("fill notice %b in reset (%s)", fill_valid, when));
+    if (fill_if.valid !== 1'b0) fail($sformatf("install valid %b in reset (%s)", fill_if.valid, when));
+  endtask
+
+  initial begin
+    #1;
+    check_reset_outputs("time zero");
+  end
+
+  always @(negedge clk or negedge rst_n) begin
+    #1;
+    if (!rst_n) check_reset_outputs("rst_n low");
+  end
 
   // ===========================================================================
   // Main
@@ -764,10 +818,36 @@ module tb_dsc_tfill;
     drain();
     check_all_installed("invalidate and gating");
 
+    // Frequent invalidates with slow installs: blocks held in the buffer,
+    // being encoded or waiting to install when one comes are never installed,
+    // also when their uops retire after it
+    invalidate_rate = 300;
+    ready_rate = 10;
+    run(4000);
+    drain();
+    check_all_installed("invalidate storm");
+    invalidate_rate = 30;
+    ready_rate = 30;
+
+    // Trace path switched off and on: nothing captured in or before an off
+    // cycle is installed, and no notice is shown while it is off
+    invalidate_rate = 0;
+    disable_rate = 20;
+    run(6000);
+    drain();
+    check_all_installed("trace path disabled");
+    if (n_disables == 0) fail("trace path never disabled");
+    disable_rate = 0;
+    invalidate_rate = 30;
+
     // Reset in mid-traffic, then traffic from the first cycle after it
     run(500);
-    @(negedge clk);
+    for (int i = 0; i < 500 && !fill_if.valid; i++) run(1);
+    if (!fill_if.valid) fail("no install to meet the reset");
+    // An install waiting when rst_n falls is not shown
     rst_n = 0;
+    #1;
+    check_reset_outputs("install waiting");
     reset_model();
     notice_due = 0;
     repeat (3) @(negedge clk);
@@ -784,6 +864,28 @@ module tb_dsc_tfill;
     drain();
     check_all_installed("full buffers");
     if (n_overflows == 0) fail("capture buffer never filled");
+
+    // Capture recovers from an overflow: at a pace that never fills the
+    // buffer, no group is lost again and every retired block is installed
+    capture_rate = 35;
+    inflight_limit = 24;
+    commit_rate = 60;
+    allow_overflow = 0;
+    run(3000);
+    drain();
+    check_all_installed("after overflow");
+    allow_overflow = 1;
+
+    // Capture recovers from an overflow: at a pace that never fills the
+    // buffer, no group is lost again and every retired block is installed
+    capture_rate = 35;
+    inflight_limit = 24;
+    commit_rate = 60;
+    allow_overflow = 0;
+    run(3000);
+    drain();
+    check_all_installed("after overflow");
+    allow_overflow = 1;
 
     foreach (blocks[i]) begin
       if (blocks[i].malformed) n_malformed++;

@@ -661,6 +661,28 @@ module tb_dsc_tsel;
   endtask
 
   // ===========================================================================
+  // Outputs in reset, also before the first clock edge
+  // ===========================================================================
+
+  task automatic check_reset_outputs(string when);
+    if (bundle_if.valid !== 1'b0) fail($sformatf("bundle valid %b in reset (%s)", bundle_if.valid, when));
+    if (dec_ready !== '0) fail($sformatf("decode ready %b in reset (%s)", dec_ready, when));
+    if (line_if.block_done !== '0) fail($sformatf("block done %b in reset (%s)", line_if.block_done, when));
+    if (event_if.renamed !== '0 || event_if.trace_renamed !== '0)
+      fail($sformatf("rename event in reset (%s)", when));
+  endtask
+
+  initial begin
+    #1;
+    check_reset_outputs("time zero");
+  end
+
+  always @(negedge clk or negedge rst_n) begin
+    #1;
+    if (!rst_n) check_reset_outputs("rst_n low");
+  end
+
+  // ===========================================================================
   // Directed cases
   // ===========================================================================
 
@@ -773,8 +795,12 @@ module tb_dsc_tsel;
         request_rate = 90;
         decode_rate = 90;
         run(50);
-        @(negedge clk);
+        for (int i = 0; i < 200 && !m_bvalid; i++) run(1);
+        if (!m_bvalid) fail("no bundle in R1 to meet the reset");
+        // A bundle in R1 when rst_n falls is not shown
         rst_n = 0;
+        #1;
+        check_reset_outputs("bundle in R1");
         repeat (3) @(negedge clk);
         rst_n = 1;
         f1_pending = 0;
