@@ -198,7 +198,9 @@ module tb_sched;
   int      retired_cycle[$];
   int      rob_owner[int];
 
-  // Bits acting next cycle
+  // Bits acting this cycle and next cycle
+  poison_t cur_clear;
+  poison_t cur_cancel;
   poison_t exp_clear_next;
   poison_t exp_cancel_next;
   poison_t dontcare_next;
@@ -350,6 +352,13 @@ module tb_sched;
     poison_t p = r.poison;
     if (r.ren.uop.fu == FuLoad && r.load_bit >= 0) p[r.load_bit] = 1'b1;
     return p;
+  endfunction
+
+  // A conflicted load returns to waiting in the cycle its cancel acts and can be
+  // selected again in that cycle, before the model's end of cycle marks it
+  function automatic bit conflict_rewait(Rec r);
+    if (r.ren.uop.fu != FuLoad || !r.in_sched || r.waiting || r.squashed || r.outcome == OutcomeMiss) return 1'b0;
+    return r.load_bit >= 0 && cur_cancel[r.load_bit] && bit_owner[r.load_bit] == r.seq;
   endfunction
 
   function automatic bit pending_squash(Rec r);
@@ -747,9 +756,6 @@ module tb_sched;
   // Model step, at the falling edge of each cycle
   // ===========================================================================
 
-  poison_t cur_clear;
-  poison_t cur_cancel;
-
   function automatic void check_counts();
     int held[NumBanks][NumThreads];
     foreach (held[b, t]) held[b][t] = 0;
@@ -933,10 +939,12 @@ module tb_sched;
     fu_e fu = r.ren.uop.fu;
     int  bo = bc_off(fu);
     int  co = comp_off(fu);
-    if (!r.in_sched || !r.waiting || r.squashed || (pending_squash(r) && !with_squashed)) return 1'b0;
+    if (!r.in_sched || (!r.waiting && !conflict_rewait(r)) || r.squashed || (pending_squash(r) && !with_squashed))
+      return 1'b0;
     if (r.disp_cycle == NoCycle || r.disp_cycle >= c) return 1'b0;
     if (port_bank(p) != r.bank || !port_takes(p, fu)) return 1'b0;
     if (!operands_ready(r, c) || !serial_ok(r) || !serial_due(r)) return 1'b0;
+    if ((operand_poison(r) & cur_cancel) != '0) return 1'b0;
     if (bo >= 0 && bc_res.exists(key(c + bo, p))) begin
       if (bc_res[key(c + bo, p)] != r.seq && r.ren.dst_tag.valid) count_collide_masked++;
       return 1'b0;
@@ -990,7 +998,7 @@ module tb_sched;
         int      co = comp_off(fu);
         poison_t exp_poison = operand_poison(r);
         if (r.squashed) fail($sformatf("port %0d issued seq %0d squashed in cycle %0d", p, s, r.squash_cycle));
-        else if (!r.in_sched || !r.waiting)
+        else if (!r.in_sched || (!r.waiting && !conflict_rewait(r)))
           fail($sformatf("port %0d issued seq %0d again (issued in %0d, cancels %0d)", p, s, r.issue_cycle,
                          r.cancels));
         if (r.disp_cycle == NoCycle || r.disp_cycle >= c) fail($sformatf("seq %0d issued before its dispatch", s));
@@ -1004,6 +1012,8 @@ module tb_sched;
                                       r.op_ready[k], r.op_ready_at[k])};
           fail($sformatf("seq %0d issued on port %0d with an operand not ready:%s", s, p, text));
         end
+        if ((exp_poison & cur_cancel) != '0)
+          fail($sformatf("seq %0d issued with operand poison %h meeting cancel %h", s, exp_poison, cur_cancel));
         if (!serial_ok(r) || !serial_due(r))
           fail($sformatf("serializing seq %0d issued while not the oldest since the cycle before", s));
         if (bo >= 0 && r.ren.dst_tag.valid && bc_res.exists(key(c + bo, p)))
@@ -1076,6 +1086,11 @@ module tb_sched;
       end else r.bcast_cycle = NoCycle;
       if (co >= 0) comp_res[key(c + co, p)] = r.seq;
       if (fu == FuLoad) begin
+        if (conflict_rewait(r)) begin
+          bit_owner[r.load_bit] = -1;
+          r.load_bit = -1;
+          r.cancels++;
+        end
         ld_issue[key(c, p)] = r.seq;
         if (iss[p].load_bit_valid) begin
           bit_owner[iss[p].load_bit] = r.seq;
@@ -1267,11 +1282,12 @@ module tb_sched;
       end
     end
 
-    // Entries leave once issued, clean and, for a load, resolved
+    // Entries leave once issued, clean and, for a load, resolved or filled
     foreach (rec[s]) begin
       Rec r = rec[s];
       if (!r.in_sched || r.waiting || r.poison != '0) continue;
       if (r.ren.uop.fu == FuLoad && !r.outcome_acted) continue;
+      if (r.ren.uop.fu == FuLoad && r.missed && r.ren.dst_tag.valid && !r.late_done) continue;
       r.in_sched = 1'b0;
     end
 

@@ -17,7 +17,7 @@ sched_tb_flags   := --binary --timing --assert --x-initial unique --x-assign uni
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	$(if $(filter 1,$(COVERAGE)),--coverage)
 
-# Cases that must pass, and cases that wait on the design
+# Cases of the main target, and the load-cancel cases as targets of their own
 sched_tb_cases   := back_to_back mixed_latency dispatch_bcast hit_clear random squash lsq_lanes fp_divide_pair
 sched_tb_pending := cancel_reserved pointer_chase late_wake_seven
 sched_tb_seeds   := 1 2 3
