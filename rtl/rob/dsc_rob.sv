@@ -106,6 +106,7 @@ module dsc_rob
   row_t     [ NumThreads-1:0]                list_count_q;
   col_t     [ NumThreads-1:0]                head_col_q;
   logic     [ NumThreads-1:0][          7:0] uops_held_q;
+  logic     [ NumThreads-1:0]                tail_cut_q;
 
   thread_t                                   last_thread_q;
 
@@ -474,14 +475,16 @@ module dsc_rob
 
   // A thread is ready when its oldest uop can commit or trap. A head that
   // points past the last live column of a row cut by a partial flush moves to
-  // the next row instead, when the list holds one.
+  // the next row instead. A cut tail row is passed as well, because dispatch
+  // never refills it, and the list is then empty.
   logic [NumThreads-1:0] skip;
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
       ready[t] = (thread_commit[t][0] || thread_trap[t][0]) && !(flush_q[t] && flush_all_q[t])
           && !walk.pause[t];
-      skip[t] = !thread_lane[t][0].valid && (list_count_q[t] > row_t'(1))
+      skip[t] = !thread_lane[t][0].valid
+          && ((list_count_q[t] > row_t'(1)) || (list_count_q[t] == row_t'(1) && tail_cut_q[t]))
           && !(flush_q[t] && flush_all_q[t]);
     end
     sel_any = |ready;
@@ -596,6 +599,7 @@ module dsc_rob
       row_alloc_q   <= '0;
       row_release_q <= '0;
       last_thread_q <= '0;
+      tail_cut_q    <= '0;
     end else begin
       for (int t = 0; t < NumThreads; t++) begin
         row_t rows_in;
@@ -637,6 +641,15 @@ module dsc_rob
           if (skip[t]) begin
             head_col_q[t] <= '0;
           end
+        end
+      end
+
+      // Tail row closed by a partial flush until the thread opens a new row
+      for (int t = 0; t < NumThreads; t++) begin
+        if (flush_q[t]) begin
+          tail_cut_q[t] <= !flush_all_q[t];
+        end else if (dispatch.thread == thread_t'(t) && |append_ok) begin
+          tail_cut_q[t] <= 1'b0;
         end
       end
 

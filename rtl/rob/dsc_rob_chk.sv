@@ -63,6 +63,10 @@ module dsc_rob_chk
     a_write_row :
     assert property (write_ok[i] |-> (row_alloc[row] && row_owner[row] == disp_thread)
         || (append_ok[0] && new_row[0] == row) || (append_ok[1] && new_row[1] == row));
+
+    // A row leaving the list this cycle takes no write
+    a_write_not_released :
+    assert property (write_ok[i] |-> !commit_rows[row]);
   end
 
   for (genvar k = 0; k < 2; k++) begin : g_append

@@ -176,6 +176,7 @@ module tb_dsc_rob;
   bit seen_mispredict_flush;
   int seen_partial;
   int seen_skip;
+  int seen_tail_skip;
   int seen_walks;
   int seen_walk_groups;
   int seen_walk_restart;
@@ -199,7 +200,6 @@ module tb_dsc_rob;
   int knob_stray;  // percent: completions for squashed uops in the flush cycle
   int knob_walk;  // percent of mispredicts recovered by a walk
   int knob_resolve;  // percent chance a due resolution is presented
-  int knob_refill;  // percent of partial flushes after which dispatch refills the cut row
   int cap_rows[NumThreads];
   bit knob_enable[NumThreads];
   int knob_min_lat;
@@ -488,10 +488,13 @@ module tb_dsc_rob;
     end
 
     // A head on a dead column of a cut row moves to the next row, and the
-    // thread commits nothing in that cycle
+    // thread commits nothing in that cycle. A cut tail row is never refilled,
+    // so it is passed without waiting for a next row.
     for (int k = 0; k < NumThreads; k++) begin
+      bit passable;
+      passable   = rows_q[k].size() >= 2 || (rows_q[k].size() == 1 && tail_col[k] == RobCols);
       skipped[k] = 1'b0;
-      if (!head_live(k) && rows_q[k].size() >= 2 && !flush_all_now[k]) begin
+      if (!head_live(k) && passable && !flush_all_now[k]) begin
         int row;
         skipped[k] = 1'b1;
         row = rows_q[k].pop_front();
@@ -499,6 +502,7 @@ module tb_dsc_rob;
         exp_row_release[cyc+1][row] = 1'b1;
         col_head[k] = 0;
         seen_skip++;
+        if (rows_q[k].size() == 0) seen_tail_skip++;
       end
     end
 
@@ -661,9 +665,6 @@ module tb_dsc_rob;
       exp_row_release[cyc+1][rows_q[t].pop_back()] = 1'b1;
     end
     tail_col[t] = RobCols;
-    if (keep_rows != 0 && bcol < RobCols - 1 && $urandom_range(99) < knob_refill) begin
-      tail_col[t] = bcol + 1;
-    end
     seen_partial++;
   endtask
 
@@ -1146,7 +1147,6 @@ module tb_dsc_rob;
     knob_stray      = 0;
     knob_walk       = 0;
     knob_resolve    = 60;
-    knob_refill     = 50;
     knob_min_lat    = 3;
     cap_rows[0]     = RobRows;
     cap_rows[1]     = RobRows;
@@ -1258,6 +1258,31 @@ module tb_dsc_rob;
       directed_q.push_back(alu_bundle(pos % 2, 5));
       drain();
     end
+  endtask
+
+  // A cut tail row returns once the head passes its dead columns, while its
+  // thread dispatches nothing more
+  task automatic test_cut_tail();
+    bundle_t b;
+    int seen_start;
+    test_name = "cut tail row released without a next row";
+    set_defaults();
+    knob_cancel   = 0;
+    knob_complete = 100;
+    knob_resolve  = 100;
+    seen_start    = seen_tail_skip;
+    for (int pos = 0; pos < RobCols - 1; pos++) begin
+      drain();
+      b = alu_bundle(pos % 2, RobCols + 1);
+      b.fu[pos] = FuBr;
+      b.dst[pos].valid = 1'b0;
+      b.mp[pos] = 1'b1;
+      b.latency[pos] = 4;
+      b.fu[RobCols-1] = FuLoad;
+      directed_q.push_back(b);
+      drain();
+    end
+    if (seen_tail_skip - seen_start < RobCols - 1) fail("cut tail row not passed");
   endtask
 
   // Two mispredicts: the younger resolves first, the older in its flush cycle
@@ -1385,6 +1410,7 @@ module tb_dsc_rob;
     test_bypass();
     test_serial();
     test_partial();
+    test_cut_tail();
     test_older_in_flush();
     test_walk();
     test_alternation();
@@ -1409,7 +1435,6 @@ module tb_dsc_rob;
     set_defaults();
     knob_walk = 60;
     knob_mispredict = 20;
-    knob_refill = 0;
     knob_cap_low();
     test_random("random with walks, caps and cut rows", 3000);
     set_defaults();
