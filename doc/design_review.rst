@@ -47,27 +47,27 @@ No.   Failing case                                  Severity  Fix or reason for 
       checkpoint is never freed.                              frees at its end the checkpoints that no      that all 16 checkpoints of a thread are free
                                                               older unresolved branch names. Commit never   when it drains. Planned: formal proof of no
                                                               frees one.                                    double free.
-6     rst_n alone in mid-traffic resets the         High      While rst_n is low the flush outputs end all  Not yet covered. Planned: rst_n alone in
-      engine's credits to full while the LSQ still            work of both threads. The neighborhood sends  mid-traffic with misses and credits
-      returns old credits, and outstanding misses             nothing for earlier work and restarts its     outstanding and an access in the first cycle
-      complete later with ROB ids and tags that               credits.                                      after, and the same for presetn alone.
+6     rst_n alone in mid-traffic resets the         High      While rst_n is low the flush outputs end all  Top-level reset-rst and reset-preset suites
+      engine's credits to full while the LSQ still            work of both threads. The neighborhood sends  (rst_n alone and presetn alone in
+      returns old credits, and outstanding misses             nothing for earlier work and restarts its     mid-traffic, an access in the first cycle after
+      complete later with ROB ids and tags that               credits.                                      each); dsc_pm and dsc_rob unit tests.
       now name new uops.
-7     With no ready on the trace-request port, a    High      A ready per thread, high only while the       Not yet covered. Planned: top-level test
-      thread held at its ROB cap fills its queue,             queue can take a full line beyond the lines   with a thread held at its cap and trace hits
-      and a hit then brings 16 uops that have no              in F1 and F2.                                 pending.
+7     With no ready on the trace-request port, a    High      A ready per thread, high only while the       dsc_tc unit test of a thread held at its
+      thread held at its ROB cap fills its queue,             queue can take a full line beyond the lines   cap; top-level caps suite.
+      and a hit then brings 16 uops that have no              in F1 and F2.
       room after a hit response.
-8     Block B misses and is decoded some cycles     High      A thread's trace request is not taken while   Not yet covered. Planned: top-level test
-      later. Block C hits meanwhile and is queued             one of its decode blocks is outstanding.      alternating hits and misses with a slow
-      ahead of B, so C is renamed before B.                   Decode lanes mark block start and end.        decoder.
-9     Bundles confined to one line rename lines of  High      Bundles span at most one line boundary, with  Not yet covered. Planned: rename-rate
-      9 or 13 uops at 4.5 or 4.33 uops a cycle,               two trace records per thread by line parity,  measurement on trace-resident loops of
-      under the 5.0 target.                                   the second line's live-ins compared with the  several trace lengths, both threads.
+8     Block B misses and is decoded some cycles     High      A thread's trace request is not taken while   dsc_tc unit test of a hit while a decode
+      later. Block C hits meanwhile and is queued             one of its decode blocks is outstanding.      block is outstanding; top-level slow-decode
+      ahead of B, so C is renamed before B.                   Decode lanes mark block start and end.        suite.
+9     Bundles confined to one line rename lines of  High      Bundles span at most one line boundary, with  dsc_rat and dsc_tsel unit tests of bundles
+      9 or 13 uops at 4.5 or 4.33 uops a cycle,               two trace records per thread by line parity,  across a line boundary; top-level rate-loopN
+      under the 5.0 target.                                   the second line's live-ins compared with the  suites.
                                                               first line's live-outs, and up to two
                                                               checkpoints per thread a cycle.
-10    On I0 a multiply selected in cycle 10 and an  High      Each port reserves its result cycles at       Not yet covered. Planned: scheduler unit
-      ALU uop selected in cycle 12 both produce a             select and masks candidates that would        test mixing latencies on one port, with an
-      result in cycle 12 on one bus and one lane.             collide. Divides and FP divides use the       assertion of at most one broadcast per bus
-      The lost tag leaves a dependent waiting                 late-wakeup port and the late lanes.          per cycle.
+10    On I0 a multiply selected in cycle 10 and an  High      Each port reserves its result cycles at       dsc_sched unit test mixing latencies on one
+      ALU uop selected in cycle 12 both produce a             select and masks candidates that would        port, with the assertion of one broadcast
+      result in cycle 12 on one bus and one lane.             collide. Divides and FP divides use the       per bus; sched_tb mixed_latency.
+      The lost tag leaves a dependent waiting                 late-wakeup port and the late lanes.
       forever.
 11    The repairing thread's correct-path request   High      The repairing thread has priority on the      Checkpoint unit test (dv/unit/dsc_ckpt):
       loses the lookup port to the other thread,              lookup port in cycle 0 and in R1 in cycle 2.  repairs and walks of both threads, including
@@ -85,16 +85,16 @@ No.   Failing case                                  Severity  Fix or reason for 
       commit, two threads with head rows of 7                 at most 12 entries, plus up to 3 in the cut   with partial rows, and random traffic with
       committed uops behind a miss and tail rows              row of each partial flush until the head      walks, caps and cut rows.
       of 1 strand 28 of 224 entries.                          passes them. The caps count whole rows.
-13    A trace built in one address space hits a     High      Requests, decode groups, captured uops and    Not yet covered. Planned: top-level test
-      lookup from another address space at the                trace tags carry the address-space context,   with the two threads in different address
-      same virtual PC, and the engine renames the             and a hit needs the whole context to match.   spaces at the same PCs, and an sfence.vma
-      other program's code.                                   sfence.vma invalidates the trace cache as     under trace hits.
+13    A trace built in one address space hits a     High      Requests, decode groups, captured uops and    dsc_tc unit test of the tag compare with the
+      lookup from another address space at the                trace tags carry the address-space context,   context, and the dsc_tfill drop on a context
+      same virtual PC, and the engine renames the             and a hit needs the whole context to match.   change. Planned: top-level test with two
+      other program's code.                                   sfence.vma invalidates the trace cache as     address spaces and sfence.vma.
                                                               fence.i does.
-14    A thread without free registers holds its     High      A bundle is selected only when free tags,     Not yet covered. Planned: top-level test
-      bundle in the shared rename pipeline, and               ROB rows, bank entries and LSQ credits cover  with one thread out of registers behind a
-      the other thread cannot rename behind it.               all of it, counting the bundles in R1 to D,   long miss chain while the other thread's
-                                                              and each bank keeps 6 entries per thread.     rename rate is measured, and a thread-select
-                                                              Dispatch never stalls.                        unit test of the reservation.
+14    A thread without free registers holds its     High      A bundle is selected only when free tags,     dsc_tsel unit test of the reservation with
+      bundle in the shared rename pipeline, and               ROB rows, bank entries and LSQ credits cover  tight resources; top-level caps suite.
+      the other thread cannot rename behind it.               all of it, counting the bundles in R1 to D,
+                                                              and each bank keeps 6 entries per thread.
+                                                              Dispatch never stalls.
 15    The LSQ's late wakeup for a missed load       High      A late wakeup comes no earlier than seven     Both replay protocol models fail with late
       arrives in the cycle of that load's cancel.             cycles after its uop's select, and this is    wakeups from select+3. Planned: scheduler
       The cancel marks the tag busy again, the                asserted at the port.                         unit test with late wakeups exactly seven
@@ -105,9 +105,9 @@ No.   Failing case                                  Severity  Fix or reason for 
       engine drops the resolution, but the front              comes first and the cluster never presents    top-level test of a load miss feeding a
       end has already redirected, so the two                  one for a cancelled uop. The drop stays as a  mispredicting branch with resolutions at the
       follow different paths.                                 defence and the minimum is asserted.          minimum latency, and the port assertion.
-17    A block cut by a mispredict on its first,     Medium    A block cut by a mispredicted branch is       Not yet covered. Planned: fill unit test of
-      cold run is installed as a short trace.                 dropped. Only blocks whose uops all retired   a block cut by a mispredict, and the
-      Trace-path uops are never captured, so the              are installed.                                trace-length check of the rename-rate
-      full trace never replaces it and the rename                                                           measurement.
+17    A block cut by a mispredict on its first,     Medium    A block cut by a mispredicted branch is       dsc_tfill unit test of a block cut by a
+      cold run is installed as a short trace.                 dropped. Only blocks whose uops all retired   mispredict.
+      Trace-path uops are never captured, so the              are installed.
+      full trace never replaces it and the rename
       rate stays low.
 ====  ============================================  ========  ============================================  ============================================

@@ -69,7 +69,7 @@ dsc_sched        Back-to-back ALU issue, mixed latencies on one port,
 dsc_replay       Poison bit allocation and clear, resolution filter, replay
                  counting and demotion
 dsc_rob          Traps at every position of a commit group, release bypass,
-                 serializing flush, mispredict at the head, full ROB with
+                 serializing flush, partial flush at repair, walks, full ROB with
                  partial rows, alternation, rst_n in mid-traffic
 dsc_pm           Reset value and access of every register, counters and the
                  high-word latch, caps below occupancy, presetn alone and
@@ -91,6 +91,7 @@ described in the following table.
 =================  =========================================================
 Suite              What it checks
 =================  =========================================================
+qsort-sha-exact    qsort and sha against Spike with no mispredicts
 qsort-sha          The customer's command line, both threads against Spike
 trap-fencei        Traps with ecall and illegal instructions, a trap in the
                    middle of a straight run, fence.i with modified code
@@ -128,36 +129,43 @@ shows. A case marked planned has no test yet.
 =====  =================================================  =================
 Case   Test                                               State
 =====  =================================================  =================
-1      sched_tb dispatch meeting a speculative broadcast  planned
-       and a cancel; replay pipeline model
-2      sched_tb cancel with a reserved multiply           planned
-       broadcast; replay pipeline model
+1      dsc_disp stale ready bit; sched_tb                 run
+       dispatch_bcast; replay pipeline model
+2      dsc_sched multiply killed at t+6; sched_tb         run
+       cancel_reserved; replay pipeline model
 3      Top-level load miss feeding a branch that          planned
        mispredicts out of its trace
-4      Pointer-chasing misses; replay models              planned
+4      dsc_sched and sched_tb pointer chasing; replay     run
+       models
 5      dsc_ckpt out-of-order exits, free count check      run
-6      reset-rst and reset-preset suites                  run
+6      reset-rst and reset-preset suites                  run, failing
 7      dsc_tc request ready with a thread at its cap      run
 8      dsc_tc hit while a decode block is outstanding;    run
        slow-decode suite
-9      dsc_rat line-boundary bundles; rate-loopN suites   run
+9      dsc_rat line-boundary bundles; rate-loopN suites   run, loop16 only
+                                                          passing
 10     dsc_sched mixed latencies on one port              run
-11     repair suite, simultaneous resolutions             planned
+11     dsc_ckpt and dsc_rob repair and walk; repair       run, suite
+       suite, simultaneous resolutions                    failing
 12     dsc_rob full ROB with partial rows                 run
-13     Two address spaces at one PC, sfence.vma           planned
-14     One thread out of registers while the other runs   planned
-15     Late wakeup seven cycles after select, port        planned
-       assertion; replay models
-16     Resolution four cycles after select, port          planned
-       assertion; replay models
+13     dsc_tc tag compare with context; top-level two     unit run,
+       address spaces and sfence.vma                      top planned
+14     dsc_tsel tight resources; caps suite               run, suite
+                                                          failing
+15     dsc_sched fill seven cycles after select;          run
+       sched_tb late_wake_seven; port assertion; models
+16     Port assertion of the four-cycle minimum; replay   run
+       model variants
 17     dsc_tfill block cut by a mispredict is dropped     run
 =====  =================================================  =================
 
-The counterexamples of the replay models become directed scheduler tests once
-load miss and conflict handling is built: a late wakeup in the cancel cycle, a
-branch resolving in the cancel cycle, a consumer reading a stale ready bit, a
-multiply broadcasting after its cancel, a cancelled uop still reporting, and a
-cancelled load keeping its bit.
+The counterexamples of the replay models are directed unit tests of
+dsc_sched, dsc_replay and dsc_disp: a late wakeup seven cycles after select, a
+multiply whose broadcast due in the cancel cycle is killed, a consumer reading
+a stale ready bit, a load dropped in a missed load's shadow freeing its bit in
+the cancel cycle, and pointer chasing with misses and conflicts. The branch
+resolving in the cancel cycle is excluded by the port assertion of the
+four-cycle minimum, and a top-level test of it is planned.
 
 =================
 5 Cover Points

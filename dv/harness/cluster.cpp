@@ -161,6 +161,11 @@ void Neighborhood::drive_cluster(PinsIn &in) {
       }
       in.res_valid[k] = true;
       in.res[k] = r;
+      if (options_.log_front_end) {
+        std::printf("%8" PRIu64 " t%d resolution %s age %u ckpt %d.%u.%u target %010" PRIx64 " %s\n", cycle_, k,
+                    r.mispredict ? "mispredict" : "correct", r.age, r.ckpt.valid, r.ckpt.id, r.ckpt.exit, r.target,
+                    uop_text(u).c_str());
+      }
       presented_resolution_[k] = e;
       u->resolved = true;
       u->resolve_cycle = cycle_;
@@ -176,6 +181,9 @@ void Neighborhood::drive_cluster(PinsIn &in) {
       report_done(e);
       break;
     }
+  }
+  for (unsigned k = 0; k < NumThreads; k++) {
+    if (mispredicts[k] && in.res[k].ckpt.valid) start_repair_sample(k, mispredicts[0] && mispredicts[1]);
   }
   if (mispredicts[0] && mispredicts[1]) {
     simultaneous_repairs_++;
@@ -206,8 +214,11 @@ void Neighborhood::drive_cluster(PinsIn &in) {
 
 uint64_t Neighborhood::read_source(const Issue &s, int i, const DynPtr &u) {
   const AregRef &src = u->path.uop.src[i];
-  if (!src.valid) return 0;
   const PtagRef &tag = s.src_tag[i];
+  if (!s.uop.src[i].valid || !src.valid) {
+    if (tag.valid && !renamed(src)) fail(s.thread, "source %d of %s is absent but names a tag", i, uop_text(u).c_str());
+    return 0;
+  }
   if (!renamed(src)) {
     if (tag.valid) fail(s.thread, "source %d of %s is x0 but names a tag", i, uop_text(u).c_str());
     return 0;
@@ -240,14 +251,25 @@ void Neighborhood::issue(const Issue &s, unsigned port) {
     u->path.pred_next = s.uop.pc + (s.uop.rvc ? 2 : 4);
     u->needs_resolution = s.uop.fu == Fu::Br || s.uop.fu == Fu::Jalr;
   } else {
-    // A trace slot keeps a local source as its producer's slot, so only the
-    // class of such a source is compared.
+    // A trace slot stores x0 as no register, so a trace uop shows a source or
+    // destination x0 as not valid. On the decode path a source x0 may also
+    // come as not valid. Fields of a register that is not valid are free.
     Uop expected = u->path.uop;
     Uop seen = s.uop;
     expected.pc &= PcMask;
-    if (u->trace) {
-      for (int i = 0; i < NumSrcs; i++) seen.src[i].num = expected.src[i].num;
+    auto is_x0 = [](const AregRef &r) { return r.valid && !r.fp && r.num == 0; };
+    auto absent = [](AregRef &want, AregRef &got) {
+      if (want.valid) return;
+      want = AregRef{};
+      got.fp = false;
+      got.num = 0;
+    };
+    for (int i = 0; i < NumSrcs; i++) {
+      if (is_x0(expected.src[i]) && (u->trace || !seen.src[i].valid)) expected.src[i].valid = false;
+      absent(expected.src[i], seen.src[i]);
     }
+    if (u->trace && is_x0(expected.dst) && !seen.dst.valid) expected.dst.valid = false;
+    absent(expected.dst, seen.dst);
     if (!(expected == seen)) {
       fail(t.thread, "port %u payload uop %s differs from the delivered %s", port, describe(s.uop).c_str(),
            uop_text(u).c_str());

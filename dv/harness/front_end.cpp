@@ -138,9 +138,9 @@ bool Neighborhood::next_path_instr(ThreadState &t, PathInstr &x) {
   if (x.uop.fu == Fu::Br) {
     bool backward = x.uop.imm.sext() < 0;
     x.uop.pred_taken = backward;
-    if (backward) x.pred_next = pc + static_cast<uint64_t>(x.uop.imm.sext() * 2);
+    if (backward) x.pred_next = pc + static_cast<uint64_t>(x.uop.imm.sext());
   } else if (x.uop.fu == Fu::Jal) {
-    x.pred_next = pc + static_cast<uint64_t>(x.uop.imm.sext() * 2);
+    x.pred_next = pc + static_cast<uint64_t>(x.uop.imm.sext());
   }
   x.pred_next = sext_pc(x.pred_next);
   t.cursor_pc = x.pred_next;
@@ -285,6 +285,19 @@ void Neighborhood::drive_front_end(PinsIn &in) {
     }
   }
 
+  // With the trace path disabled, requests are presented for the front block
+  // of a thread but never taken, and its blocks go straight to the decode port.
+  if (trace_ports_ && options_.trace_off) {
+    for (ThreadState &t : threads_) {
+      if (!t.active || t.blocks.empty()) continue;
+      in.treq_valid = true;
+      in.treq_thread = t.thread;
+      in.treq_pc = t.blocks.front().start_pc & PcMask;
+      in.treq_fetch_id = t.blocks.front().fetch_id;
+      break;
+    }
+  }
+
   // one decode group a cycle
   int chosen = -1;
   for (unsigned n = 0; n < NumThreads; n++) {
@@ -337,8 +350,15 @@ void Neighborhood::observe_front_end(const PinsIn &in, const PinsOut &out) {
     }
   }
 
+  if (trace_ports_ && options_.trace_off) {
+    for (unsigned k = 0; k < NumThreads; k++) {
+      if (out.treq_ready[k]) fail(k, "treq_ready high while the trace path is disabled");
+    }
+    if (out.tresp_valid) fail(-1, "trace response while the trace path is disabled");
+  }
+
   // response to last cycle's request
-  if (trace_ports_) {
+  if (trace_ports_ && !options_.trace_off) {
     if (out.tresp_valid && !request_pending_) {
       fail(-1, "trace response without a request taken in the previous cycle");
     } else if (request_pending_ && !out.tresp_valid) {
@@ -357,6 +377,14 @@ void Neighborhood::observe_front_end(const PinsIn &in, const PinsOut &out) {
       } else if (!t.orphans.empty()) {
         block = &t.orphans.front();
         orphan = true;
+      }
+      if (options_.log_front_end) {
+        std::printf("%8" PRIu64 " t%u response %s count %u branches %u next %010" PRIx64 " block %010" PRIx64 "\n",
+                    cycle_, request_thread_, out.tresp_hit ? "hit " : "miss", out.tresp_count, out.tresp_branches,
+                    out.tresp_next_pc, block ? block->start_pc : 0);
+      }
+      for (RepairSample &s : repair_samples_) {
+        if (s.thread == request_thread_ && s.resolution + 1 == cycle_ && s.request_taken) s.hit = out.tresp_hit;
       }
       if (!block) {
         // The block was dropped by a full flush in the request's cycle
@@ -455,6 +483,13 @@ void Neighborhood::observe_front_end(const PinsIn &in, const PinsOut &out) {
       b.state = BlockState::Requested;
       b.request_cycle = cycle_;
       t.lookups++;
+      for (RepairSample &s : repair_samples_) {
+        if (s.thread == t.thread && s.resolution == cycle_) s.request_taken = true;
+      }
+      if (options_.log_front_end) {
+        std::printf("%8" PRIu64 " t%u request %010" PRIx64 " dirs %u fetch id %u\n", cycle_, t.thread, b.start_pc,
+                    b.dirs, b.fetch_id);
+      }
       request_pending_ = true;
       request_thread_ = t.thread;
     }
@@ -483,6 +518,11 @@ void Neighborhood::observe_fill(const PinsOut &out) {
   }
   if (options_.trace_off || options_.decode_only) {
     fail(out.fill_thread, "install notice at %010" PRIx64 " while capture is stopped", out.fill_pc);
+  }
+  threads_[out.fill_thread].installs++;
+  if (options_.log_front_end) {
+    std::printf("%8" PRIu64 " t%u install %010" PRIx64 " count %u branches %u dirs %u next %010" PRIx64 "\n", cycle_,
+                out.fill_thread, out.fill_pc, out.fill_count, out.fill_branches, out.fill_dirs, out.fill_next_pc);
   }
   auto &list = installed_[{out.fill_thread, out.fill_pc & PcMask}];
   list.push_back(InstalledTrace{out.fill_branches, out.fill_dirs, out.fill_count, out.fill_next_pc});

@@ -44,6 +44,7 @@ const char *usage_text() {
          "  --expect-rename-rate X     fail below X uops renamed per cycle\n"
          "  --expect-map-reads X       fail above X map reads per trace uop\n"
          "  --expect-repair-latency X  fail above X cycles per repair, or without repairs\n"
+         "  --log-front-end      print every trace request, response, install notice and flush\n"
          "  --quiet              print only failures and the summary\n";
 }
 
@@ -81,6 +82,7 @@ bool parse_options(int argc, char **argv, Options &o, std::string &message) {
       else if (a == "--expect-map-reads") o.expect_map_reads = std::stod(value("--expect-map-reads"));
       else if (a == "--expect-repair-latency") o.expect_repair_latency = std::stod(value("--expect-repair-latency"));
       else if (a == "--quiet") o.quiet = true;
+      else if (a == "--log-front-end") o.log_front_end = true;
       else {
         message = "unknown option " + a;
         return false;
@@ -111,7 +113,7 @@ bool parse_options(int argc, char **argv, Options &o, std::string &message) {
 Neighborhood::Neighborhood(Engine &engine, const Options &options)
     : engine_(engine), options_(options), random_(options.seed) {
   trace_ports_ = engine.has_trace_ports();
-  use_traces_ = trace_ports_ && !options.decode_only;
+  use_traces_ = trace_ports_ && !options.decode_only && !options.trace_off;
   tag_owner_.fill(0);
   mapped_count_.fill(0);
 }
@@ -132,7 +134,7 @@ void Neighborhood::fail(int thread, const char *format, ...) {
   va_end(args);
   if (thread >= 0 && threads_[thread].active) {
     check("thread " + std::to_string(thread) + " " + threads_[thread].name).failed = true;
-  } else {
+  } else if (thread != NoCheck) {
     check("port rules").failed = true;
   }
   errors_++;
@@ -185,10 +187,64 @@ void Neighborhood::cycle() {
   observe(in, out);
   engine_.clock_edge();
   cycle_++;
+  track_repairs();
 }
 
+// ---------------------------------------------------------------------------
+// Repair latency
+// ---------------------------------------------------------------------------
+
+// CntRepairs and CntRepairCycles of the thread are read in the resolution cycle
+// and again RepairWindow cycles later. A sample counts when exactly one repair
+// fell between the reads and the correct-path request of the resolution cycle
+// was taken and hit, which is the condition of the target.
+namespace {
+constexpr uint64_t RepairWindow = 40;
+}
+
+void Neighborhood::start_repair_sample(unsigned thread, bool both) {
+  RepairSample &s = repair_samples_.emplace_back();
+  s.thread = thread;
+  s.resolution = cycle_;
+  s.both = both;
+  s.reads[0].address = DSC_COUNT_LO(thread, DSC_CNT_REPAIRS);
+  s.reads[1].address = DSC_COUNT_LO(thread, DSC_CNT_REPAIR_CYCLES);
+  apb_queue_.push_back(&s.reads[0]);
+  apb_queue_.push_back(&s.reads[1]);
+}
+
+void Neighborhood::track_repairs() {
+  for (RepairSample &s : repair_samples_) {
+    if (s.second_reads || cycle_ < s.resolution + RepairWindow || repairs_closed_) continue;
+    s.reads[2].address = DSC_COUNT_LO(s.thread, DSC_CNT_REPAIRS);
+    s.reads[3].address = DSC_COUNT_LO(s.thread, DSC_CNT_REPAIR_CYCLES);
+    apb_queue_.push_back(&s.reads[2]);
+    apb_queue_.push_back(&s.reads[3]);
+    s.second_reads = true;
+  }
+  while (!repair_samples_.empty()) {
+    const RepairSample &s = repair_samples_.front();
+    if (repairs_closed_ && !s.second_reads && s.reads[1].done) {
+      repair_samples_.pop_front();
+      continue;
+    }
+    if (!s.reads[3].done) break;
+    uint32_t repairs = s.reads[2].read - s.reads[0].read;
+    uint32_t cycles = s.reads[3].read - s.reads[1].read;
+    if (repairs == 1 && s.request_taken && s.hit && !s.reads[0].error && !s.reads[3].error) {
+      (s.both ? repair_latency_both_ : repair_latency_single_).push_back(cycles);
+      if (options_.log_front_end) {
+        std::printf("%8" PRIu64 " t%u repair latency %u\n", s.resolution, s.thread, cycles);
+      }
+    }
+    repair_samples_.pop_front();
+  }
+}
+
+// A stopped run holds the engine in rst_n, which keeps the registers and
+// counters, so that no port waits for a report the harness no longer sends.
 void Neighborhood::drive(PinsIn &in) {
-  in.rst_n = rst_n_;
+  in.rst_n = rst_n_ && !stop_;
   in.presetn = presetn_;
   drive_apb(in);
   if (!rst_n_ || stop_) return;
@@ -214,7 +270,7 @@ void Neighborhood::observe(const PinsIn &in, const PinsOut &out) {
     bool readies = true;
     for (int k = 0; k < NumThreads; k++) {
       readies &= out.dec_ready[k];
-      if (trace_ports_) readies &= out.treq_ready[k];
+      if (use_traces_) readies &= out.treq_ready[k];
     }
     if (!readies) {
       c.failed = true;
@@ -259,18 +315,32 @@ void Neighborhood::observe(const PinsIn &in, const PinsOut &out) {
 
 void Neighborhood::check_reset_outputs(const PinsOut &out) {
   Check &c = check("outputs during rst_n");
-  bool bad = false;
+  std::string bad;
+  auto flag = [&](bool wrong, const char *name) {
+    if (wrong) bad += std::string(bad.empty() ? "" : ", ") + name;
+  };
   for (int k = 0; k < NumThreads; k++) {
-    bad |= out.dec_ready[k] || !out.flush_valid[k] || !out.flush_all[k];
-    if (trace_ports_) bad |= out.treq_ready[k];
+    flag(out.dec_ready[k], k ? "dec_ready[1]" : "dec_ready[0]");
+    flag(!out.flush_valid[k] || !out.flush_all[k], k ? "flush of thread 1" : "flush of thread 0");
+    if (trace_ports_) flag(out.treq_ready[k], k ? "treq_ready[1]" : "treq_ready[0]");
   }
-  for (bool v : out.iss_valid) bad |= v;
-  for (bool v : out.commit_valid) bad |= v;
-  for (bool v : out.lsq_alloc_valid) bad |= v;
-  bad |= out.trap_valid || out.tresp_valid || out.fill_valid || out.poison_clear || out.poison_cancel;
-  if (bad && !c.failed) {
+  bool issue = false;
+  bool commit = false;
+  bool lsq = false;
+  for (bool v : out.iss_valid) issue |= v;
+  for (bool v : out.commit_valid) commit |= v;
+  for (bool v : out.lsq_alloc_valid) lsq |= v;
+  flag(issue, "iss_valid");
+  flag(commit, "commit_valid");
+  flag(lsq, "lsq_alloc_valid");
+  flag(out.trap_valid, "trap_valid");
+  flag(out.tresp_valid, "tresp_valid");
+  flag(out.fill_valid, "fill_valid");
+  flag(out.poison_clear || out.poison_cancel, "poison masks");
+  if (!bad.empty() && !c.failed) {
     c.failed = true;
-    fail(-1, "while rst_n is low every ready and valid must be low and both threads must show a full flush");
+    fail(-1, "while rst_n is low every ready and valid must be low and both threads must show a full flush (%s)",
+         bad.c_str());
   }
 }
 
@@ -423,7 +493,19 @@ void Neighborhood::report_counters() {
   std::printf("  %-34s %9.1f%%   target < 40%% with the scheduler half full\n", "comparators enabled",
               100.0 * comparators / DSC_NUM_COMPARATORS);
   std::printf("  %-34s %10" PRIu64 "\n", "replays", sum(DSC_CNT_REPLAYS));
-  std::printf("  %-34s %10.3f   target <= 2 while a checkpoint is held\n", "repair latency per event", repair);
+  auto mean = [](const std::vector<uint64_t> &v) {
+    uint64_t total = 0;
+    for (uint64_t x : v) total += x;
+    return v.empty() ? 0.0 : static_cast<double>(total) / static_cast<double>(v.size());
+  };
+  auto most = [](const std::vector<uint64_t> &v) { return v.empty() ? 0 : *std::max_element(v.begin(), v.end()); };
+  double hit_repair = mean(repair_latency_single_);
+  std::printf("  %-34s %10.3f   all repairs, whatever the correct path\n", "repair latency per event", repair);
+  std::printf("  %-34s %10.3f   target <= 2, over %zu repairs whose correct path hit (max %" PRIu64 ")\n",
+              "repair latency, trace hit", hit_repair, repair_latency_single_.size(), most(repair_latency_single_));
+  std::printf("  %-34s %10.3f   limit 3, over %zu such repairs in both threads at once (max %" PRIu64 ")\n",
+              "repair latency, both threads", mean(repair_latency_both_), repair_latency_both_.size(),
+              most(repair_latency_both_));
   std::printf("  %-34s %10" PRIu64 " single, %" PRIu64 " in both threads at once (limit 3 cycles)\n",
               "mispredict resolutions presented", single_repairs_, simultaneous_repairs_);
   std::printf("  %-34s %10" PRIu64 " walks, %" PRIu64 " walk cycles\n", "walks", sum(DSC_CNT_WALKS),
@@ -434,54 +516,55 @@ void Neighborhood::report_counters() {
     Check &c = check("target uops renamed per cycle");
     if (rate < options_.expect_rename_rate) {
       c.failed = true;
-      fail(-1, "renamed %.3f uops per cycle, target %.1f", rate, options_.expect_rename_rate);
+      fail(NoCheck, "renamed %.3f uops per cycle, target %.1f", rate, options_.expect_rename_rate);
     }
   }
   if (options_.expect_map_reads > 0.0) {
     Check &c = check("target map reads per trace uop");
     if (sum(DSC_CNT_TRACE_RENAMED) == 0 || map_reads > options_.expect_map_reads) {
       c.failed = true;
-      fail(-1, "%.3f map reads per trace uop over %" PRIu64 " trace uops, target %.1f", map_reads,
+      fail(NoCheck, "%.3f map reads per trace uop over %" PRIu64 " trace uops, target %.1f", map_reads,
            sum(DSC_CNT_TRACE_RENAMED), options_.expect_map_reads);
     }
   }
   if (options_.expect_repair_latency > 0.0) {
     Check &c = check("target repair latency");
-    uint64_t repairs = sum(DSC_CNT_REPAIRS);
     double bound = options_.expect_repair_latency;
-    if (repairs && simultaneous_repairs_) {
-      // each event in both threads at once adds one stated cycle for its second thread
-      bound = (bound * static_cast<double>(repairs) + static_cast<double>(simultaneous_repairs_)) /
-              static_cast<double>(repairs);
-    }
-    if (repairs == 0 || repair > bound) {
+    double both = mean(repair_latency_both_);
+    if (repair_latency_single_.empty() || static_cast<double>(most(repair_latency_single_)) > bound) {
       c.failed = true;
-      fail(-1, "repair latency %.3f over %" PRIu64 " repairs, bound %.3f", repair, repairs, bound);
+      fail(NoCheck, "repair latency up to %" PRIu64 " (mean %.3f) over %zu repairs whose correct path hit, bound %.1f",
+           most(repair_latency_single_), hit_repair, repair_latency_single_.size(), bound);
+    }
+    if (static_cast<double>(most(repair_latency_both_)) > bound + 1.0) {
+      c.failed = true;
+      fail(NoCheck, "repair latency up to %" PRIu64 " (mean %.3f) over %zu repairs in both threads at once, limit %.1f",
+           most(repair_latency_both_), both, repair_latency_both_.size(), bound + 1.0);
     }
   }
 
   // Counters against what the ports showed, unless presetn cleared them mid-run
-  if (!presetn_pulsed_ && options_.measure_cycles == 0) {
+  if (!presetn_pulsed_ && options_.measure_cycles == 0 && !stop_) {
     Check &c = check("counters against the ports");
     for (unsigned t = 0; t < NumThreads; t++) {
       const ThreadState &s = threads_[t];
       if (counters_[t][DSC_CNT_COMMITS] != s.commits) {
         c.failed = true;
-        fail(-1, "thread %u CntCommits %" PRIu64 ", commit port showed %" PRIu64, t, counters_[t][DSC_CNT_COMMITS],
+        fail(NoCheck, "thread %u CntCommits %" PRIu64 ", commit port showed %" PRIu64, t, counters_[t][DSC_CNT_COMMITS],
              s.commits);
       }
       if (trace_ports_ && counters_[t][DSC_CNT_LOOKUPS] != s.lookups) {
         c.failed = true;
-        fail(-1, "thread %u CntLookups %" PRIu64 ", requests taken %" PRIu64, t, counters_[t][DSC_CNT_LOOKUPS],
+        fail(NoCheck, "thread %u CntLookups %" PRIu64 ", requests taken %" PRIu64, t, counters_[t][DSC_CNT_LOOKUPS],
              s.lookups);
       }
       if (trace_ports_ && counters_[t][DSC_CNT_HITS] != s.hits) {
         c.failed = true;
-        fail(-1, "thread %u CntHits %" PRIu64 ", hit responses %" PRIu64, t, counters_[t][DSC_CNT_HITS], s.hits);
+        fail(NoCheck, "thread %u CntHits %" PRIu64 ", hit responses %" PRIu64, t, counters_[t][DSC_CNT_HITS], s.hits);
       }
       if (counters_[t][DSC_CNT_RENAMED] < s.commits) {
         c.failed = true;
-        fail(-1, "thread %u CntRenamed %" PRIu64 " below its commits %" PRIu64, t, counters_[t][DSC_CNT_RENAMED],
+        fail(NoCheck, "thread %u CntRenamed %" PRIu64 " below its commits %" PRIu64, t, counters_[t][DSC_CNT_RENAMED],
              s.commits);
       }
     }
@@ -539,7 +622,12 @@ int Neighborhood::run() {
     fail(-1, "RegDecodeHyst does not keep a written 9");
   }
   if (options_.decode_only || options_.trace_off) {
-    apb_write(DSC_REG_CTRL, DSC_CTRL_RESET & ~DSC_CTRL_TRACE_EN);
+    uint32_t value = DSC_CTRL_RESET & ~DSC_CTRL_TRACE_EN;
+    apb_write(DSC_REG_CTRL, value);
+    if (apb_read(DSC_REG_CTRL) != value) {
+      regs.failed = true;
+      fail(-1, "RegCtrl does not keep a written %08x", value);
+    }
   }
   if (options_.rob_cap0) apb_write(DSC_REG_ROB_CAP0, options_.rob_cap0);
   if (options_.sched_cap0) apb_write(DSC_REG_SCHED_CAP0, options_.sched_cap0);
@@ -625,6 +713,7 @@ int Neighborhood::run() {
   }
 
   // Let queued register accesses finish before the counters are read
+  repairs_closed_ = true;
   for (int i = 0; i < 64 && !apb_queue_.empty(); i++) cycle();
   if (!apb_queue_.empty()) {
     fail(-1, "APB accesses still waiting at the end of the run");
@@ -670,8 +759,8 @@ int Neighborhood::run() {
                   t.program->spike().records().size());
     }
     std::printf("  thread %u %-16s commits %8" PRIu64 "  uops delivered %8" PRIu64 "  lookups %7" PRIu64
-                "  hits %7" PRIu64 "  groups %7" PRIu64 "  wrong paths %6" PRIu64 "  traps %4" PRIu64 "\n",
-                t.thread, t.name.c_str(), t.commits, t.uops_delivered, t.lookups, t.hits, t.groups,
+                "  hits %7" PRIu64 "  installs %6" PRIu64 "  groups %7" PRIu64 "  wrong paths %6" PRIu64 "  traps %4" PRIu64 "\n",
+                t.thread, t.name.c_str(), t.commits, t.uops_delivered, t.lookups, t.hits, t.installs, t.groups,
                 t.mispredicts_injected, t.traps);
   }
   std::printf("  reference model sees issued tags, committed maps and squashes; it cannot see the free lists,\n"

@@ -40,6 +40,7 @@ struct Options {
   bool branchy = false;
   bool trace_off = false;
   bool quiet = false;
+  bool log_front_end = false;
   uint64_t max_cycles = 20000000;
   uint64_t watchdog = 20000;
   uint64_t reset_at = 0;
@@ -225,6 +226,7 @@ struct ThreadState {
   uint64_t lookups = 0;
   uint64_t hits = 0;
   uint64_t hit_uops = 0;
+  uint64_t installs = 0;
   uint64_t groups = 0;
   uint64_t mispredicts_injected = 0;
   uint64_t resolutions = 0;
@@ -297,6 +299,19 @@ class Neighborhood {
     uint32_t read = 0;
     bool error = false;
   };
+  // One-cycle repair latency, read from the counters around each repair
+  struct RepairSample {
+    unsigned thread = 0;
+    uint64_t resolution = 0;
+    bool both = false;
+    bool request_taken = false;
+    bool hit = false;
+    bool second_reads = false;
+    std::array<ApbOp, 4> reads{};
+  };
+  void start_repair_sample(unsigned thread, bool both);
+  void track_repairs();
+
   void drive_apb(PinsIn &in);
   void observe_apb(const PinsOut &out);
   uint32_t apb_read(uint32_t address, bool *error = nullptr);
@@ -304,7 +319,8 @@ class Neighborhood {
   uint64_t read_counter(unsigned thread, unsigned index);
   void report_counters();
 
-  // results
+  // results; a failure of thread NoCheck marks only the check set by its caller
+  static constexpr int NoCheck = -2;
   void fail(int thread, const char *format, ...) __attribute__((format(printf, 3, 4)));
   void note(const char *format, ...) __attribute__((format(printf, 2, 3)));
   std::string uop_text(const DynPtr &uop) const;
@@ -370,6 +386,12 @@ class Neighborhood {
   std::vector<ExecPtr> executing_;
   std::array<ExecPtr, NumThreads> presented_resolution_{};
   std::vector<ExecPtr> presented_completions_;
+
+  // repair samples, whose counter reads wait in the APB queue
+  std::deque<RepairSample> repair_samples_;
+  std::vector<uint64_t> repair_latency_single_;
+  std::vector<uint64_t> repair_latency_both_;
+  bool repairs_closed_ = false;
 
   // APB
   std::deque<ApbOp *> apb_queue_;

@@ -140,8 +140,14 @@ void Neighborhood::check_destination(ThreadState &t, const DynPtr &u, const Issu
          uop_text(u).c_str(), d.tag.fp ? 'f' : 'i', d.tag.idx);
   }
   if (tag_owner_[index] != 0 && tag_owner_[index] != u->serial) {
-    fail(t.thread, "%s allocated tag %c%u, which an older in-flight uop still holds", uop_text(u).c_str(),
-         d.tag.fp ? 'f' : 'i', d.tag.idx);
+    DynPtr holder;
+    for (const ThreadState &other : threads_) {
+      for (const DynPtr &x : other.flight) {
+        if (x->serial == tag_owner_[index]) holder = x;
+      }
+    }
+    fail(t.thread, "%s allocated tag %c%u, which an older in-flight uop still holds (%s)", uop_text(u).c_str(),
+         d.tag.fp ? 'f' : 'i', d.tag.idx, holder ? uop_text(holder).c_str() : "no longer in flight");
   }
   tag_owner_[index] = u->serial;
   u->dst_known = true;
@@ -152,25 +158,34 @@ void Neighborhood::check_destination(ThreadState &t, const DynPtr &u, const Issu
 // LSQ allocation
 // ---------------------------------------------------------------------------
 
+// Lane i carries bundle lane i's memory uop, and a bundle holds consecutive
+// ages of one thread, so two lanes of a cycle differ in age by at most their
+// distance in lanes.
 void Neighborhood::observe_lsq(const PinsOut &out) {
-  bool gap = false;
-  std::array<int, NumThreads> last_age{-1, -1};
+  int last_lane = -1;
+  unsigned last_age = 0;
+  unsigned bundle_thread = 0;
   for (int i = 0; i < BundleWidth; i++) {
-    if (!out.lsq_alloc_valid[i]) {
-      gap = true;
-      continue;
-    }
+    if (!out.lsq_alloc_valid[i]) continue;
     const LsqAlloc &a = out.lsq_alloc[i];
-    if (gap) fail(-1, "LSQ allocation lanes not contiguous from lane 0");
     if (a.thread >= NumThreads || !threads_[a.thread].active) {
       fail(-1, "LSQ allocation for inactive thread %u", a.thread);
       continue;
     }
     ThreadState &t = threads_[a.thread];
-    if (last_age[a.thread] >= 0 && ((a.age - static_cast<unsigned>(last_age[a.thread])) & AgeMask) >= 256) {
-      fail(t.thread, "LSQ allocations of one cycle out of program order");
+    if (last_lane >= 0) {
+      unsigned step = (a.age - last_age) & AgeMask;
+      if (a.thread != bundle_thread) {
+        fail(-1, "LSQ allocation lanes %d and %d of one cycle name threads %u and %u", last_lane, i, bundle_thread,
+             a.thread);
+      } else if (step == 0 || step > static_cast<unsigned>(i - last_lane)) {
+        fail(t.thread, "LSQ allocation lane %d age %u after lane %d age %u does not follow the bundle lanes", i,
+             a.age, last_lane, last_age);
+      }
     }
-    last_age[a.thread] = static_cast<int>(a.age);
+    last_lane = i;
+    last_age = a.age;
+    bundle_thread = a.thread;
     DynPtr u = match_age(t, a.age, nullptr, 0, a.store ? 1 : 0);
     if (!u) {
       fail(t.thread, "LSQ allocation age %u store %d matches no delivered memory uop", a.age, a.store);
@@ -431,6 +446,10 @@ void Neighborhood::observe_trap_and_flush(const PinsIn &in, const PinsOut &out) 
     if (!t.active) {
       t.expect_full_flush = false;
       continue;
+    }
+    if (options_.log_front_end && out.flush_valid[k]) {
+      std::printf("%8" PRIu64 " t%u flush %s age %u pc %010" PRIx64 "\n", cycle_, k, out.flush_all[k] ? "all" : "partial",
+                  out.flush_age[k], out.flush_pc[k]);
     }
     if (out.flush_valid[k] && out.flush_all[k]) {
       if (!t.expect_full_flush) {

@@ -121,7 +121,7 @@ ExecResult execute_control(const Uop &u, const ExecInput &in) {
   ExecResult r;
   uint64_t pc = uop_pc(u);
   uint64_t fall_through = pc + uop_length(u);
-  int64_t half_offset = u.imm.sext();
+  int64_t offset = u.imm.sext();
 
   if (u.fu == Fu::Br) {
     uint64_t a = in.src[0];
@@ -136,7 +136,7 @@ ExecResult execute_control(const Uop &u, const ExecInput &in) {
       default: taken = a >= b; break;
     }
     r.taken = taken;
-    r.target = pc + static_cast<uint64_t>(half_offset * 2);
+    r.target = pc + static_cast<uint64_t>(offset);
     r.next_pc = taken ? r.target : fall_through;
     r.mispredict = taken != u.pred_taken;
     return r;
@@ -146,7 +146,7 @@ ExecResult execute_control(const Uop &u, const ExecInput &in) {
   r.writes = true;
   r.value = fall_through;
   if (u.fu == Fu::Jal) {
-    r.target = pc + static_cast<uint64_t>(half_offset * 2);
+    r.target = pc + static_cast<uint64_t>(offset);
   } else {
     r.target = (in.src[0] + static_cast<uint64_t>(u.imm.sext())) & ~1ull;
   }

@@ -98,7 +98,7 @@ void EngineDouble::capture(unsigned t, const Entry &e) {
   }
   const Uop &last = uops.back();
   uint64_t fall = last.pc + (last.rvc ? 2 : 4);
-  uint64_t target = last.pc + static_cast<uint64_t>(last.imm.sext() * 2);
+  uint64_t target = last.pc + static_cast<uint64_t>(last.imm.sext());
   x.indirect = last.fu == Fu::Jalr;
   x.next_pc = ((last.fu == Fu::Br && last.pred_taken) || last.fu == Fu::Jal) ? target : x.indirect ? 0 : fall;
   x.next_pc &= (1ull << PcWidth) - 1;
@@ -124,6 +124,8 @@ void EngineDouble::rename(unsigned t, const Uop &u, unsigned fetch_id, bool trac
   e.block_start = start;
   e.block_end = end;
   for (int i = 0; i < NumSrcs; i++) {
+    // a trace slot holds x0 as no source
+    if (trace && u.src[i].valid && !renamed(u.src[i])) e.issue.uop.src[i] = AregRef{};
     if (!renamed(u.src[i])) continue;
     e.issue.src_tag[i].valid = true;
     bool stale = fault_ == Fault::StaleSource && e.issue.age % 211 == 100;
@@ -278,19 +280,29 @@ void EngineDouble::sample(PinsOut &out) {
     if (c.first == cycle_) out.poison_clear |= 1u << c.second;
   }
 
+  // one thread's memory uops a cycle, each on the lane of its age distance
+  // from the oldest, as bundle lanes would place them
+  int lsq_thread = -1;
+  unsigned lsq_base = 0;
   for (unsigned t = 0; t < NumThreads; t++) {
     Thread &s = threads_[t];
     for (const Entry &e : s.rob) {
       Fu fu = e.issue.uop.fu;
-      if (!e.allocated && e.ready_at <= cycle_ + 1 && (fu == Fu::Load || fu == Fu::Store || fu == Fu::Amo)) {
-        for (int lane = 0; lane < BundleWidth; lane++) {
-          if (out.lsq_alloc_valid[lane]) continue;
-          out.lsq_alloc_valid[lane] = true;
-          out.lsq_alloc[lane] = LsqAlloc{t, e.issue.rob_id, e.issue.age, fu != Fu::Load};
-          break;
-        }
+      if (e.allocated || e.ready_at > cycle_ + 1 || (fu != Fu::Load && fu != Fu::Store && fu != Fu::Amo)) continue;
+      if (lsq_thread < 0) {
+        lsq_thread = static_cast<int>(t);
+        lsq_base = e.issue.age;
       }
+      if (lsq_thread != static_cast<int>(t)) break;
+      unsigned lane = (e.issue.age - lsq_base) & AgeMask;
+      if (lane >= static_cast<unsigned>(BundleWidth)) break;
+      out.lsq_alloc_valid[lane] = true;
+      out.lsq_alloc[lane] = LsqAlloc{t, e.issue.rob_id, e.issue.age, fu != Fu::Load};
     }
+  }
+
+  for (unsigned t = 0; t < NumThreads; t++) {
+    Thread &s = threads_[t];
     bool flushing = out.flush_valid[t];
     unsigned waiting_loads = 0;
     unsigned waiting_stores = 0;
