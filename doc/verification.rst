@@ -195,7 +195,10 @@ Thirty one-line faults are drawn with ``shuf`` across the units, half in
 control logic, by ``dv/mutants/draw.sh``. They are deliberate test bugs,
 applied only to copies under ``build/mutants/``, and are listed in
 ``dv/mutants/table.tsv`` with the test that must catch each. ``make mutants``
-runs them. A survivor gets a new test or a proof of equivalence.
+runs them, and CI runs them too. A survivor gets a new test or a proof of
+equivalence, and at most two are waived, each with its reason in
+``dv/mutants/waived.tsv``. One row is waived there, the reset value of a
+capture-buffer flag that nothing reads before the entry is written.
 
 =================
 7 Known Issues
