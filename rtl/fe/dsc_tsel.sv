@@ -36,13 +36,18 @@ module dsc_tsel
 
   logic [NumThreads-1:0]      redirect;
   logic [NumThreads-1:0]      clear;
+  logic [NumThreads-1:0]      line_drop;
   logic [NumThreads-1:0]      line_for;
   logic [NumThreads-1:0][1:0] lines_free;
   logic                       dec_take;
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_port
-    assign redirect[t] = resolve_if.valid[t] && resolve_if.res[t].mispredict;
+    // A resolution of a uop squashed by this cycle's flush redirects nothing
+    assign redirect[t] = resolve_if.valid[t] && resolve_if.res[t].mispredict
+        && !(flush_if.valid[t] && (flush_if.all[t]
+        || !age_younger(flush_if.age[t], resolve_if.res[t].age)));
     assign clear[t] = flush_if.valid[t] || redirect[t];
+    assign line_drop[t] = redirect[t] || (flush_if.valid[t] && flush_if.all[t]);
     assign line_for[t] = line_if.valid && (line_if.thread == thread_t'(t));
 
     // Room for a whole group beyond a line arriving from F2
@@ -75,6 +80,7 @@ module dsc_tsel
         .clk              (clk),
         .rst_n            (rst_n),
         .clear            (clear[t]),
+        .line_drop        (line_drop[t]),
         .line_valid       (line_for[t]),
         .line             (line_if.line),
         .line_fetch_id    (line_if.fetch_id),

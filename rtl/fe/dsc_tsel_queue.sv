@@ -11,6 +11,9 @@ module dsc_tsel_queue
     // Queue cleared by a flush or a mispredict of the thread
     input logic clear,
 
+    // Arriving line dropped by a mispredict or a full flush of the thread
+    input logic line_drop,
+
     // Trace line from F2, already filtered for this thread
     input logic      line_valid,
     input tline_t    line,
@@ -202,7 +205,7 @@ module dsc_tsel_queue
   logic                      line_in;
 
   assign tail              = add_idx(head, count);
-  assign line_in           = line_valid && (int'(count) < Entries) && !clear;
+  assign line_in           = line_valid && (int'(count) < Entries) && !line_drop;
   assign lines_free        = 2'(Entries - int'(count));
 
   assign incoming.trace    = 1'b1;
@@ -425,8 +428,11 @@ module dsc_tsel_queue
       if (line_in) begin
         parity <= !parity;
       end
+      // The line answering a request taken in a repair's resolution cycle arrives with
+      // the partial flush and is kept as the first correct-path line.
       if (clear) begin
-        count     <= '0;
+        head      <= tail;
+        count     <= {{EntryWidth{1'b0}}, line_in};
         used_head <= '0;
       end else begin
         count <= count + {{EntryWidth{1'b0}}, line_in || group_in} - {{(EntryWidth - 1) {1'b0}}, pops};

@@ -309,13 +309,15 @@ module tb_dsc_tsel;
 
       for (int t = 0; t < NumThreads; t++) begin
         bit lf;
-        redirect[t] = resolve_if.valid[t] && resolve_if.res[t].mispredict;
+        redirect[t] = resolve_if.valid[t] && resolve_if.res[t].mispredict &&
+                      !(flush_if.valid[t] && (flush_if.all[t] || !age_younger(flush_if.age[t], resolve_if.res[t].age)));
         clear[t] = flush_if.valid[t] || redirect[t];
         lf = line_if.valid && line_if.thread == t;
         if (int'(line_if.lines_free[t]) != Entries - mq[t].size()) fail($sformatf("lines free[%0d] %0d want %0d", t, line_if.lines_free[t], Entries - mq[t].size()));
         if (dec_ready[t] !== (!clear[t] && (Entries - mq[t].size()) > int'(lf)))
           fail($sformatf("dec_ready[%0d]", t));
-        line_in[t] = lf && !clear[t];
+        // A partial flush keeps the line answering the resolution cycle's request
+        line_in[t] = lf && !redirect[t] && !(flush_if.valid[t] && flush_if.all[t]);
         if (line_in[t] && mq[t].size() >= Entries) fail("line sent into a full queue");
         group_in[t] = (dec_valid != 0) && dec_thread == t && dec_ready[t];
         if (line_if.block_done[t] !== (group_in[t] && ((dec_valid & dec_block_end) != 0)))
@@ -424,8 +426,10 @@ module tb_dsc_tsel;
       end
       for (int t = 0; t < NumThreads; t++) begin
         if (line_in[t]) m_parity[t] = !m_parity[t];
-        if (clear[t]) mq[t].delete();
-        else begin
+        if (clear[t]) begin
+          mq[t].delete();
+          if (line_in[t]) mq[t].push_back(list[t][list[t].size()-1]);
+        end else begin
           mq[t] = list[t];
           if (group_in[t]) begin
             item_t g;
@@ -576,6 +580,10 @@ module tb_dsc_tsel;
 
     // Events of this cycle
     flush_if.valid = {$urandom_range(0, 999) < flush_rate, $urandom_range(0, 999) < flush_rate};
+    flush_if.all = {$urandom_range(0, 1) == 1, $urandom_range(0, 1) == 1};
+    flush_if.age = {age_t'($urandom), age_t'($urandom)};
+    resolve_if.res[0].age = age_t'($urandom);
+    resolve_if.res[1].age = age_t'($urandom);
     resolve_if.valid = {$urandom_range(0, 999) < resolve_rate, $urandom_range(0, 999) < resolve_rate};
     resolve_if.res[0].mispredict = $urandom_range(0, 3) != 0;
     resolve_if.res[1].mispredict = $urandom_range(0, 3) != 0;
@@ -808,6 +816,22 @@ module tb_dsc_tsel;
         drain();
       end
     end
+
+    // Flushes and resolutions in most cycles, so that lines meet partial flushes and
+    // resolutions of squashed uops
+    trace_mode = 2'b11;
+    decode_mode = 2'b00;
+    request_rate = 100;
+    flush_rate = 300;
+    resolve_rate = 300;
+    hold_rate = 10;
+    tight = 0;
+    set_avail(1);
+    ctrl_if.thread_en = 2'b11;
+    run(3000);
+    flush_rate = 0;
+    resolve_rate = 0;
+    drain();
 
     $display("tb_dsc_tsel: %0d bundles, %0d uops (%0d/%0d), %0d across lines, %0d live-in stops, %0d priority, %0d bypass, %0d decode",
              n_bundles, n_uops, n_uops_thread[0], n_uops_thread[1], n_cross, n_livein_stop, n_prio,
