@@ -2,7 +2,7 @@
 # unit.mk : dsc_ckpt unit test
 # =============================================================================
 
-dsc_ckpt_BUILD   := build/unit/$(VARIANT)/dsc_ckpt
+dsc_ckpt_BUILD   := build/unit/dsc_ckpt
 dsc_ckpt_SEEDS   ?= 1 2 3
 dsc_ckpt_VFLAGS  := --binary -j 8 --timing --assert --x-initial unique -Wno-fatal \
                     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \

@@ -2,7 +2,7 @@
 # unit.mk : dispatch testbench
 # =============================================================================
 
-dsc_disp_build   := build/unit/$(VARIANT)/dsc_disp
+dsc_disp_build   := build/unit/dsc_disp
 dsc_disp_seeds   := 1 2
 dsc_disp_sources := \
 	rtl/dsc_waivers.vlt \

@@ -2,7 +2,7 @@
 # unit.mk : dsc_free unit test
 # =============================================================================
 
-dsc_free_BUILD   := build/unit/$(VARIANT)/dsc_free
+dsc_free_BUILD   := build/unit/dsc_free
 dsc_free_SEEDS   ?= 1 2 3
 dsc_free_VFLAGS  := --binary -j 8 --timing --assert --x-initial unique -Wno-fatal \
                     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \

@@ -2,7 +2,7 @@
 # unit.mk : power manager unit test
 # =============================================================================
 
-dsc_pm_build := build/unit/$(VARIANT)/dsc_pm
+dsc_pm_build := build/unit/dsc_pm
 dsc_pm_seeds := 1 2 3
 dsc_pm_sources := \
 	rtl/dsc_waivers.vlt \

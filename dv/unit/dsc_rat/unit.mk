@@ -2,7 +2,7 @@
 # unit.mk : rename testbench against the serial-rename model
 # =============================================================================
 
-dsc_rat_BUILD   := build/unit/$(VARIANT)/dsc_rat
+dsc_rat_BUILD   := build/unit/dsc_rat
 dsc_rat_SEEDS   ?= 1 2 3
 dsc_rat_VFLAGS  := --binary -j 8 --timing --assert --x-initial unique -Wno-fatal \
                    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \

@@ -2,7 +2,7 @@
 # unit.mk : replay testbench
 # =============================================================================
 
-dsc_replay_build   := build/unit/$(VARIANT)/dsc_replay
+dsc_replay_build   := build/unit/dsc_replay
 dsc_replay_seeds   := 1 2 3
 dsc_replay_sources := \
 	rtl/dsc_waivers.vlt \

@@ -2,7 +2,7 @@
 # unit.mk : reorder buffer unit test
 # =============================================================================
 
-dsc_rob_build := build/unit/$(VARIANT)/dsc_rob
+dsc_rob_build := build/unit/dsc_rob
 dsc_rob_seeds := 1 2 3
 dsc_rob_sources := \
 	rtl/dsc_waivers.vlt \

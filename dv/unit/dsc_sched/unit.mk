@@ -2,7 +2,7 @@
 # unit.mk : scheduler testbench
 # =============================================================================
 
-dsc_sched_build   := build/unit/$(VARIANT)/dsc_sched
+dsc_sched_build   := build/unit/dsc_sched
 dsc_sched_seeds   := 1 2
 dsc_sched_sources := \
 	rtl/dsc_waivers.vlt \

@@ -2,7 +2,7 @@
 # unit.mk : trace cache testbench
 # =============================================================================
 
-dsc_tc_BUILD   := build/unit/$(VARIANT)/dsc_tc
+dsc_tc_BUILD   := build/unit/dsc_tc
 dsc_tc_SEEDS   ?= 1 2
 dsc_tc_VFLAGS  := --binary --timing --assert --x-initial unique -Wno-fatal -O2 \
                   --build-jobs 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \

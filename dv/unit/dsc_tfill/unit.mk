@@ -2,7 +2,7 @@
 # unit.mk : trace build testbench
 # =============================================================================
 
-dsc_tfill_BUILD   := build/unit/$(VARIANT)/dsc_tfill
+dsc_tfill_BUILD   := build/unit/dsc_tfill
 dsc_tfill_SEEDS   ?= 1 2
 dsc_tfill_VFLAGS  := --binary --timing --assert --x-initial unique -Wno-fatal -O2 \
                   --build-jobs 0 --output-split 4000 --output-split-cfuncs 4000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \

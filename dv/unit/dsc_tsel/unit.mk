@@ -2,7 +2,7 @@
 # unit.mk : thread select testbench
 # =============================================================================
 
-dsc_tsel_BUILD   := build/unit/$(VARIANT)/dsc_tsel
+dsc_tsel_BUILD   := build/unit/dsc_tsel
 dsc_tsel_SEEDS   ?= 1 2
 dsc_tsel_VFLAGS  := --binary --timing --assert --x-initial unique -Wno-fatal -O2 \
                   --build-jobs 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \

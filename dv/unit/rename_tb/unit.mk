@@ -2,7 +2,7 @@
 # unit.mk : rename block testbench against the serial rename model
 # =============================================================================
 
-rename_tb_build   := build/unit/$(VARIANT)/rename_tb
+rename_tb_build   := build/unit/rename_tb
 rename_tb_seeds   ?= 1 2 3 4
 rename_tb_sources := \
 	rtl/pkg/dsc_pkg.sv \

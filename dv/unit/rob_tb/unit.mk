@@ -2,7 +2,7 @@
 # unit.mk : reorder buffer testbench
 # =============================================================================
 
-rob_tb_build   := build/unit/$(VARIANT)/rob_tb
+rob_tb_build   := build/unit/rob_tb
 rob_tb_obj     := $(rob_tb_build)/obj$(if $(filter 1,$(COVERAGE)),_coverage)
 rob_tb_bin     := $(rob_tb_obj)/tb_rob
 rob_tb_sources := \

@@ -2,7 +2,7 @@
 # unit.mk : dispatch, scheduler and replay testbench
 # =============================================================================
 
-sched_tb_build   := build/unit/$(VARIANT)/sched_tb
+sched_tb_build   := build/unit/sched_tb
 sched_tb_obj     := $(sched_tb_build)/obj$(if $(filter 1,$(COVERAGE)),_coverage)
 sched_tb_bin     := $(sched_tb_obj)/tb_sched
 sched_tb_sources := \
