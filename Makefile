@@ -19,6 +19,15 @@ NPROC := $(shell nproc)
 
 VERILATOR ?= verilator
 SLANG ?= slang
+
+# Verilator models compile through ccache where it is installed, so that the
+# mutant copies and the second build reuse every unchanged object
+ifneq ($(shell command -v ccache),)
+  export OBJCACHE ?= ccache
+  export CCACHE_DIR ?= $(CURDIR)/$(BUILD)/ccache
+  export CCACHE_BASEDIR ?= $(CURDIR)
+  export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
 TEST_TIMEOUT ?= 1800
 MUTANT_TIMEOUT ?= 900
 
