@@ -174,9 +174,16 @@ void Neighborhood::drive_cluster(PinsIn &in) {
       threads_[k].resolutions++;
       if (r.mispredict) {
         mispredicts[k] = true;
-        threads_[k].last_mispredict = u;
-        threads_[k].last_mispredict_cycle = cycle_;
-        if (!u->stale && !u->squashed && u->thread == static_cast<unsigned>(k)) redirect(threads_[k], u);
+        // An older branch can resolve in the flush cycle of a younger one, so the
+        // mispredict before it is kept for that flush.
+        ThreadState &t = threads_[k];
+        if (!u->stale && !u->squashed && u->thread == static_cast<unsigned>(k)) {
+          t.prior_mispredict = t.last_mispredict;
+          t.prior_mispredict_cycle = t.last_mispredict_cycle;
+          t.last_mispredict = u;
+          t.last_mispredict_cycle = cycle_;
+          redirect(t, u);
+        }
       }
       report_done(e);
       break;

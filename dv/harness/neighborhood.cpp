@@ -355,6 +355,8 @@ void Neighborhood::reset_neighborhood() {
     t.expect_full_flush = false;
     t.last_mispredict.reset();
     t.last_mispredict_cycle = UINT64_MAX;
+    t.prior_mispredict.reset();
+    t.prior_mispredict_cycle = UINT64_MAX;
     t.last_commit_cycle = cycle_;
     if (t.active) restart_thread(t);
 

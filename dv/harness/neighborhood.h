@@ -214,6 +214,8 @@ struct ThreadState {
   bool check_flush_pc = false;
   DynPtr last_mispredict;
   uint64_t last_mispredict_cycle = UINT64_MAX;
+  DynPtr prior_mispredict;
+  uint64_t prior_mispredict_cycle = UINT64_MAX;
 
   // LSQ
   unsigned loads_out = 0;

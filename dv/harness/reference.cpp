@@ -462,9 +462,14 @@ void Neighborhood::observe_trap_and_flush(const PinsIn &in, const PinsOut &out) 
       squash_all(t);
       restart_thread(t);
     } else if (out.flush_valid[k]) {
-      DynPtr b = t.last_mispredict;
+      DynPtr b;
+      if (t.last_mispredict_cycle + 1 == cycle_) {
+        b = t.last_mispredict;
+      } else if (t.prior_mispredict_cycle + 1 == cycle_) {
+        b = t.prior_mispredict;
+      }
       unsigned expected_age = b ? ((b->age + 1) & AgeMask) : 0;
-      if (!b || t.last_mispredict_cycle + 1 != cycle_ || b->squashed) {
+      if (!b || b->squashed) {
         fail(k, "partial flush at age %u not one cycle after a mispredict resolution", out.flush_age[k]);
       } else if (out.flush_age[k] != expected_age || (out.flush_pc[k] & PcMask) != (b->resolved_target & PcMask)) {
         fail(k, "partial flush age %u pc %010" PRIx64 ", expected age %u pc %010" PRIx64, out.flush_age[k],
