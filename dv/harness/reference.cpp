@@ -478,6 +478,10 @@ void Neighborhood::observe_trap_and_flush(const PinsIn &in, const PinsOut &out) 
         t.flushes++;
         b->repaired = true;
         squash_after(t, b);
+
+        // The flush reloads the age counter, which anchors the redirected path even
+        // when a looping line repeats every PC
+        t.segment_anchors[b->redirect_generation] = {expected_age};
       }
       if (t.expect_full_flush) fail(k, "expected a full flush, saw a partial one");
     } else if (t.expect_full_flush) {
