@@ -40,7 +40,7 @@ RTL_DIR := rtl
 FLIST := $(RTL_DIR)/dsc_$(VARIANT).f
 OTHER_FLIST := $(RTL_DIR)/dsc_$(OTHER_VARIANT).f
 CHK_FLIST := $(RTL_DIR)/dsc_chk.f
-WAIVERS := $(RTL_DIR)/dsc_waivers.vlt
+WAIVERS := $(RTL_DIR)/dsc_waivers.vlt $(wildcard $(RTL_DIR)/dsc_waivers_$(VARIANT).vlt)
 
 flist_sources = $(addprefix $(RTL_DIR)/,$(shell awk '{ sub(/\/\/.*/, ""); \
   for (i = 1; i <= NF; i++) if ($$i ~ /\.s?v$$/) print $$i }' $(1)))
@@ -57,15 +57,8 @@ CHK_ALL := $(call flist_sources,$(CHK_FLIST))
 CHK_FILES := $(foreach file,$(CHK_ALL),\
   $(if $(filter $(patsubst %_chk,%,$(basename $(notdir $(file)))),$(MODULES)),$(file)))
 
-# Until dsc_top lands, each listed module is checked as its own top
-ifneq ($(filter dsc_top,$(MODULES)),)
-  UNITS_ALONE :=
-  LINT_TOPS := dsc_top
-else
-  UNITS_ALONE := 1
-  LINT_TOPS := $(MODULES)
-endif
-ELAB_TOPS := $(filter-out dsc_clock_gate,$(LINT_TOPS))
+LINT_TOPS := dsc_top
+ELAB_TOPS := dsc_top
 
 .PHONY: all lint elab test model mutants synth pnr clean FORCE
 FORCE:
@@ -85,24 +78,18 @@ endef
 
 LINT_DIR := $(BUILD)/lint/$(VARIANT)
 
-# Waivers listed under "Units linted alone" apply only before dsc_top lands
-LINT_WAIVERS := $(LINT_DIR)/waivers.vlt
+# Waivers of both builds, then those of this build alone
 SLANG_WAIVERS := $(shell sed -n 's|^// *slang-waiver: *||p' $(WAIVERS))
 
-VERILATOR_LINT := $(VERILATOR) --lint-only -Wall $(LINT_WAIVERS)
-SLANG_LINT := $(SLANG) --quiet -Werror $(SLANG_WAIVERS) \
-  $(if $(UNITS_ALONE),--allow-toplevel-iface-ports)
+VERILATOR_LINT := $(VERILATOR) --lint-only -Wall $(WAIVERS)
+SLANG_LINT := $(SLANG) --quiet -Werror $(SLANG_WAIVERS)
 
 LINT_CHECKS := $(LINT_DIR)/package.verilator $(LINT_DIR)/interfaces.slang \
   $(foreach top,$(LINT_TOPS),$(LINT_DIR)/$(top).verilator $(LINT_DIR)/$(top).slang)
 
 lint: $(LINT_CHECKS)
 
-$(LINT_WAIVERS): FORCE
-	@mkdir -p $(@D)
-	@$(if $(UNITS_ALONE),cp $(WAIVERS) $@,sed '/^\/\/ *Units linted alone/,$$d' $(WAIVERS) > $@)
-
-$(LINT_DIR)/package.verilator: $(LINT_WAIVERS) FORCE
+$(LINT_DIR)/package.verilator: FORCE
 	$(call logged,lint $(VARIANT) package (verilator),$@.log,\
 	  $(VERILATOR_LINT) $(PKG_FILES))
 
@@ -110,7 +97,7 @@ $(LINT_DIR)/interfaces.slang: FORCE
 	$(call logged,lint $(VARIANT) interfaces (slang),$@.log,\
 	  $(SLANG) --quiet -Werror $(SLANG_WAIVERS) --lint-only $(PKG_FILES) $(IF_FILES))
 
-$(LINT_DIR)/%.verilator: $(LINT_WAIVERS) FORCE
+$(LINT_DIR)/%.verilator: FORCE
 	$(call logged,lint $(VARIANT) $* (verilator),$@.log,\
 	  $(VERILATOR_LINT) --top-module $* -F $(FLIST) $(CHK_FILES))
 
