@@ -477,6 +477,8 @@ LoadConflict 2. Code 3 is not used.
 
 The rules below bind the engine and the neighborhood. A port accepts no
 transfer while rst_n is low, and every input other than APB is then ignored.
+No ready output of the engine depends combinationally on the valid of its own
+port, so the neighborhood can derive a valid from the ready of the same cycle.
 
 3.1 Trace Request and Response
 ==============================
@@ -513,9 +515,10 @@ rise in the next cycle.
 
 ``fill_valid`` is high for one cycle per installed trace, in the cycle after
 its line is written, and a lookup taken in that cycle can hit the trace. A
-fill dropped by an invalidate gives no notice. A notice that falls in an
-invalidate cycle is still shown, because its line was written, and the trace is
-invalid from the next cycle. The front end needs no response.
+fill dropped by an invalidate or by a disabled trace path gives no notice, and
+its line is not written. A notice that falls in an invalidate cycle is still
+shown, because its line was written, and the trace is invalid from the next
+cycle. The front end needs no response.
 
 3.3 Decode
 ==========
@@ -830,7 +833,11 @@ Invalidate and lookup in F2                    The lookup completes and delivers
 Invalidate and trace request                   Not taken, because every request ready is low.
 Invalidate and install notice                  The notice is shown, and the trace is invalid from the
                                                next cycle.
-Install of a trace already resident            The install replaces the way that holds the trace.
+Install of a trace already resident            With the same uop count the install is dropped without a
+                                               notice and the resident trace stays visible. With
+                                               another count it replaces the way that holds the trace.
+Install and disabled trace path                The install is dropped without a write or a notice, and
+                                               a way it has claimed is freed.
 Trace request and flush of its thread          Not taken, because the request ready of that thread is
                                                low.
 Trace request and mispredict of its thread     Taken as the first correct-path fetch, whatever the

@@ -339,6 +339,8 @@ enable high.
 
 While the trace-path enable (``RegCtrl`` bit 0) is low, no request is taken,
 no tag or macro is enabled, capture stops and both decode enables stay high.
+A fill that is presented or has claimed its way when the enable falls is
+dropped, and its way is freed, so it is neither written nor announced.
 
 4.2 Decode Path
 ===============
@@ -372,11 +374,16 @@ resident trace is not rebuilt.
 
 The victim way is a valid way that holds the same trace, else the lowest
 invalid way of the set, else the set's tree pseudo-LRU way. A hit updates the
-pseudo-LRU state from F2. A fill first claims its way, which writes the tag and
-hides the way from lookups. The line is written in the next cycle with no
-accepted lookup. After 4 cycles of waiting the request port closes for one
-cycle and the line is written in that cycle, so every install takes 2 to 6
-cycles.
+pseudo-LRU state from F2. A fill first looks at its set for one cycle, in which
+the tag compares and the set's pseudo-LRU state are registered. It then claims
+its way, which writes the tag and hides the way from lookups. The line is
+written in the next cycle with no accepted lookup. After 4 cycles of waiting
+the request port closes for one cycle and the line is written in that cycle,
+so every install takes 3 to 7 cycles. A fill whose tag, uop count included,
+equals that of a valid way is taken in the cycle after its look without a
+claim, a write or a notice, and the resident trace stays visible. Such a fill
+holds the same line, because the trace was built from the same code and any
+change of code is ordered by a fence.i, which invalidates the trace cache.
 
 Each install is announced on the fill port in the cycle after its line is
 written (thread, start PC, context, branch count, directions, uop count, next

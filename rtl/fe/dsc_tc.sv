@@ -116,6 +116,8 @@ module dsc_tc
 
   // A mispredicting thread takes the port in its resolution cycle; its queue and
   // outstanding block are being flushed, so room and the block are not checked.
+  // The tag clock enable is left out because it rises with treq_valid, and a
+  // ready must never depend on its own valid.
   for (genvar t = 0; t < NumThreads; t++) begin : g_ready
     logic normal;
 
@@ -123,7 +125,7 @@ module dsc_tc
     assign normal = !outstanding[t] && !f2_miss_of[t]
         && (line_if.lines_free[t] > {1'b0, f2_line_of[t]});
 
-    assign treq_ready[t] = rst_n && ctrl_if.trace_en && ctrl_if.tc_clock_en
+    assign treq_ready[t] = rst_n && ctrl_if.trace_en
         && !flush_if.valid[t] && !flush_if.invalidate
         && (redirect[t] || (normal && !redirect[NumThreads-1-t] && !fill_bubble));
   end
@@ -134,7 +136,7 @@ module dsc_tc
   // Tags and F1 compare
   // ===========================================================================
 
-  logic      [TcWays-1:0]      tag_valid   [TcSets];
+  logic      [TcWays-1:0]      tag_valid    [TcSets];
   logic                        f2_valid;
   logic                        f2_valid_q;
   thread_t                     f2_thread;
@@ -150,16 +152,18 @@ module dsc_tc
   logic                        claim_here;
   way_t                        claimed_way;
   set_t                        claimed_set;
-  plru_t                       plru        [TcSets];
+  plru_t                       plru         [TcSets];
 
   logic      [TcWays-1:0]      way_match;
   logic      [TcWays-1:0][4:0] way_count;
   logic      [TcWays-1:0]      way_same;
+  logic      [TcWays-1:0]      way_resident;
   logic      [TcWays-1:0]      way_write;
   logic      [TcWays-1:0]      way_claim;
   tag_body_t [TcWays-1:0]      way_body;
 
   set_t                        fill_set;
+  set_t                        look_set;
   tag_body_t                   fill_body;
 
   assign fill_set               = fill_if.set;
@@ -184,7 +188,7 @@ module dsc_tc
 
     always_ff @(posedge tag_clk) begin
       if (way_claim[w]) begin
-        body[fill_set] <= fill_body;
+        body[look_set] <= fill_body;
       end
     end
 
@@ -199,8 +203,10 @@ module dsc_tc
     )) == '0);
     assign way_count[w] = way_body[w].count;
 
-    // A fill of a trace already held replaces it
+    // A fill of a trace already held replaces it, or is dropped when its count
+    // is the same too
     assign way_same[w] = tag_valid[fill_set][w] && (body[fill_set].key == fill_body.key);
+    assign way_resident[w] = way_same[w] && (body[fill_set].count == fill_body.count);
   end
 
   // Longest hit, lowest way on a tie. Every pair of ways is ranked beside the
@@ -240,49 +246,94 @@ module dsc_tc
   assign lookup_read = accept && hit_any;
 
   // ===========================================================================
-  // Fill victim and write
+  // Fill look, claim and write
   // ===========================================================================
 
-  way_t  victim;
-  logic  claim;
-  logic  fill_write;
-  logic  f2_touch;
-  plru_t fill_plru;
+  logic               look;
+  logic               looked;
+  logic               look_resident;
+  logic  [TcWays-1:0] look_same;
+  logic  [TcWays-1:0] look_valid;
+  plru_t              look_plru;
+  plru_t              claim_plru;
+  way_t               victim;
+  logic               claim;
+  logic               resident_take;
+  logic               fill_drop;
+  logic               fill_write;
+  logic               f2_touch;
 
-  // The hit recorded this cycle already counts for the victim
+  // A hit is recorded from F2, also in the cycles of a fill look
   assign f2_touch = f2_valid && f2_hit;
-  assign fill_plru = (f2_touch && (f2_set == fill_set)) ? plru_touch(
-      plru[fill_set], f2_way
-  ) : plru[fill_set];
+
+  // A fill first looks at its set: the way compares and the set's pseudo-LRU
+  // state are registered, which keeps the set decode off the victim choice. The
+  // set's tags cannot change until the claim, because one fill is handled at a
+  // time and an invalidate drops the look.
+  assign look = fill_if.valid && !looked && !claimed && ctrl_if.trace_en && ctrl_if.fill_clock_en
+      && !flush_if.invalidate;
+
+  always_ff @(posedge clk) begin
+    if (look) begin
+      look_set      <= fill_set;
+      look_same     <= way_same;
+      look_valid    <= tag_valid[fill_set];
+      look_resident <= way_resident != '0;
+    end
+  end
+
+  // Kept equal to the set's state through every hit in the set
+  always_ff @(posedge clk) begin
+    if (look) begin
+      look_plru <= (f2_touch && (f2_set == fill_set)) ? plru_touch(plru[fill_set], f2_way) :
+          plru[fill_set];
+    end else if (looked) begin
+      look_plru <= claim_plru;
+    end
+  end
+
+  assign claim_plru = (f2_touch && (f2_set == look_set)) ? plru_touch(
+      look_plru, f2_way
+  ) : look_plru;
 
   always_comb begin
     logic found;
     found  = 1'b0;
-    victim = plru_victim(fill_plru);
+    victim = plru_victim(claim_plru);
     for (int w = 0; w < TcWays; w++) begin
-      if (!found && way_same[w]) begin
+      if (!found && look_same[w]) begin
         found  = 1'b1;
         victim = way_t'(w);
       end
     end
     for (int w = 0; w < TcWays; w++) begin
-      if (!found && !tag_valid[fill_set][w]) begin
+      if (!found && !look_valid[w]) begin
         found  = 1'b1;
         victim = way_t'(w);
       end
     end
   end
 
-  // A fill first claims its way: tag and valid bit are written at once, and the
-  // way stays hidden from lookups until its line is written. The line is written
-  // in a cycle that takes no lookup, since the macros have one port. Waiting for
-  // any lookup rather than one of the same way keeps the tag compare off the
-  // macro address, and a fill that has waited FillWaitLimit cycles closes the
-  // request port for one cycle, so that it is written within a bounded time.
-  assign claim = fill_if.valid && !claimed && ctrl_if.fill_clock_en && !flush_if.invalidate;
+  // The claim writes tag and valid bit at once, and the way stays hidden from
+  // lookups until its line is written. The line is written in a cycle that takes
+  // no lookup, since the macros have one port. Waiting for any lookup rather
+  // than one of the same way keeps the tag compare off the macro address, and a
+  // fill that has waited FillWaitLimit cycles closes the request port for one
+  // cycle, so that it is written within a bounded time. A trace already resident
+  // with the same count is taken without a claim or a write.
+  assign claim = looked && !look_resident && ctrl_if.trace_en && ctrl_if.fill_clock_en
+      && !flush_if.invalidate;
+  assign resident_take = looked && look_resident && ctrl_if.trace_en && ctrl_if.fill_clock_en
+      && !flush_if.invalidate;
 
-  assign fill_if.ready = rst_n && claimed && ctrl_if.fill_clock_en && !accept;
-  assign fill_write = fill_if.valid && fill_if.ready && !flush_if.invalidate;
+  // A disabled trace path drops a claimed fill and frees its way, and the
+  // fill unit drops the install in the same cycle, so it gives no notice
+  assign fill_drop = claimed && !ctrl_if.trace_en;
+
+  assign fill_if.ready = rst_n && ctrl_if.trace_en && ctrl_if.fill_clock_en
+      && ((claimed && !accept) || (looked && look_resident));
+  assign fill_if.resident = looked && look_resident;
+  assign fill_write = fill_if.valid && claimed && fill_if.ready && !flush_if.invalidate;
   assign fill_bubble = claimed && ctrl_if.fill_clock_en && (fill_wait >= 3'(FillWaitLimit));
 
   for (genvar w = 0; w < TcWays; w++) begin : g_write
@@ -291,7 +342,17 @@ module dsc_tc
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush_if.invalidate) begin
+    if (!rst_n || flush_if.invalidate || !ctrl_if.trace_en) begin
+      looked <= 1'b0;
+    end else if (look) begin
+      looked <= 1'b1;
+    end else if (claim || resident_take || !fill_if.valid) begin
+      looked <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush_if.invalidate || fill_drop) begin
       claimed   <= 1'b0;
       fill_wait <= '0;
     end else if (claim) begin
@@ -307,7 +368,7 @@ module dsc_tc
   always_ff @(posedge clk) begin
     if (claim) begin
       claimed_way <= victim;
-      claimed_set <= fill_set;
+      claimed_set <= look_set;
     end
   end
 
@@ -319,26 +380,25 @@ module dsc_tc
       for (int s = 0; s < TcSets; s++) begin
         tag_valid[s] <= '0;
       end
+    end else if (fill_drop) begin
+      tag_valid[claimed_set][claimed_way] <= 1'b0;
     end else if (claim) begin
-      tag_valid[fill_set][victim] <= 1'b1;
+      tag_valid[look_set][victim] <= 1'b1;
     end
   end
 
   // Pseudo-LRU: a hit is recorded from F2, and a claim in the same set after it
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int s = 0; s < TcSets; s++) begin
         plru[s] <= '0;
       end
-    end else if (f2_touch && claim && (f2_set == fill_set)) begin
-      plru[f2_set] <= plru_touch(plru_touch(plru[f2_set], f2_way), victim);
     end else begin
       if (f2_touch) begin
         plru[f2_set] <= plru_touch(plru[f2_set], f2_way);
       end
       if (claim) begin
-        plru[fill_set] <= plru_touch(plru[fill_set], victim);
+        plru[look_set] <= plru_touch(claim_plru, victim);
       end
     end
   end
@@ -362,7 +422,7 @@ module dsc_tc
 
     assign ram_ce   = (accept && hit_onehot[w]) || way_write[w];
     assign ram_we   = way_write[w];
-    assign ram_addr = way_write[w] ? fill_set : req_set;
+    assign ram_addr = way_write[w] ? claimed_set : req_set;
 
     for (genvar m = 0; m < TcSlotMacros; m++) begin : g_slot_ram
       dsc_ram #(

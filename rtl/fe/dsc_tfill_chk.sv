@@ -11,6 +11,7 @@ module dsc_tfill_chk
     input logic                         rst_n,
     input logic                         fill_valid,
     input logic                         fill_ready,
+    input logic                         fill_resident,
     input logic   [TcSetWidth-1:0]      fill_set,
     input ttag_t                        fill_tag,
     input tline_t                       fill_line,
@@ -40,7 +41,7 @@ module dsc_tfill_chk
   // ===========================================================================
 
   a_fill_held :
-  assert property (fill_valid && !fill_ready && !invalidate |=> fill_valid && $stable(
+  assert property (fill_valid && !fill_ready && !invalidate && trace_en |=> fill_valid && $stable(
       fill_set
   ) && $stable(
       fill_tag
@@ -51,11 +52,15 @@ module dsc_tfill_chk
   assert property (fill_valid |-> fill_tag.valid && (fill_tag.count != '0)
       && (fill_tag.count <= 5'(TraceSlots)) && (fill_line.head.count == fill_tag.count));
   a_notice :
-  assert property (fill_valid && fill_ready && !invalidate && trace_en |=> notice_valid);
+  assert property (fill_valid && fill_ready && !fill_resident && !invalidate && trace_en
+      |=> notice_valid);
   a_no_notice :
-  assert property (!(fill_valid && fill_ready && !invalidate && trace_en) |=> !notice_valid);
+  assert property (!(fill_valid && fill_ready && !fill_resident && !invalidate && trace_en)
+      |=> !notice_valid);
   a_invalidate_drops :
   assert property (invalidate |=> !fill_valid);
+  a_disabled_drops :
+  assert property (!trace_en |=> !fill_valid && !notice_valid);
 
   // ===========================================================================
   // Capture buffers
@@ -90,25 +95,26 @@ endmodule
 bind dsc_tfill dsc_tfill_chk #(
     .Depth(CaptureDepth)
 ) u_dsc_tfill_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .fill_valid  (fill_if.valid),
-    .fill_ready  (fill_if.ready),
-    .fill_set    (fill_if.set),
-    .fill_tag    (fill_if.tag),
-    .fill_line   (fill_if.line),
-    .invalidate  (flush_if.invalidate),
-    .trace_en    (ctrl_if.trace_en),
-    .notice_valid(fill_valid),
-    .enable      (ctrl_if.fill_clock_en),
-    .installing  (u_encode.installing),
-    .head_valid  (head_valid),
-    .pop         (pop),
-    .count       ({g_buffer[1].u_buffer.count, g_buffer[0].u_buffer.count}),
-    .unconfirmed ({g_buffer[1].u_buffer.unconfirmed, g_buffer[0].u_buffer.unconfirmed}),
-    .ready_blocks({g_buffer[1].u_buffer.ready_blocks, g_buffer[0].u_buffer.ready_blocks}),
-    .squashed    ({g_buffer[1].u_buffer.squashed, g_buffer[0].u_buffer.squashed}),
-    .kept        ({g_buffer[1].u_buffer.kept, g_buffer[0].u_buffer.kept}),
-    .head        ({g_buffer[1].u_buffer.head, g_buffer[0].u_buffer.head}),
-    .tail        ({g_buffer[1].u_buffer.tail, g_buffer[0].u_buffer.tail})
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .fill_valid   (fill_if.valid),
+    .fill_ready   (fill_if.ready),
+    .fill_resident(fill_if.resident),
+    .fill_set     (fill_if.set),
+    .fill_tag     (fill_if.tag),
+    .fill_line    (fill_if.line),
+    .invalidate   (flush_if.invalidate),
+    .trace_en     (ctrl_if.trace_en),
+    .notice_valid (fill_valid),
+    .enable       (ctrl_if.fill_clock_en),
+    .installing   (u_encode.installing),
+    .head_valid   (head_valid),
+    .pop          (pop),
+    .count        ({g_buffer[1].u_buffer.count, g_buffer[0].u_buffer.count}),
+    .unconfirmed  ({g_buffer[1].u_buffer.unconfirmed, g_buffer[0].u_buffer.unconfirmed}),
+    .ready_blocks ({g_buffer[1].u_buffer.ready_blocks, g_buffer[0].u_buffer.ready_blocks}),
+    .squashed     ({g_buffer[1].u_buffer.squashed, g_buffer[0].u_buffer.squashed}),
+    .kept         ({g_buffer[1].u_buffer.kept, g_buffer[0].u_buffer.kept}),
+    .head         ({g_buffer[1].u_buffer.head, g_buffer[0].u_buffer.head}),
+    .tail         ({g_buffer[1].u_buffer.tail, g_buffer[0].u_buffer.tail})
 );

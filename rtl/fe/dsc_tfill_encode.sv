@@ -144,7 +144,7 @@ module dsc_tfill_encode
 
   // The segment reach is tested on the upper bits by compares rather than by
   // the full subtraction, which is too slow behind the entry select
-  logic                 reach;
+  logic               reach;
   logic [PcWidth-7:0] base_high;
   logic [PcWidth-7:0] base_next;
 
@@ -192,8 +192,7 @@ module dsc_tfill_encode
   assign block_over = (index_wide == 5'd15) || (entry_uop.fu == FuJalr)
       || ((entry_uop.fu == FuBr) && (closed == 2'd2));
 
-  assign violation = (index_wide > 5'd15) || (seg_now > 3'd3) || !reach
-      || is_serializing(
+  assign violation = (index_wide > 5'd15) || (seg_now > 3'd3) || !reach || is_serializing(
       entry_uop.fu
   ) || entry_bad || (!fresh && (entry_ctx != block_ctx)) || (block_over && !entry_end);
 
@@ -284,14 +283,11 @@ module dsc_tfill_encode
       installing <= 1'b0;
       dropped    <= 1'b0;
     end else if (!trace_en) begin
-      // A presented install has claimed its way in the trace cache, so it is
-      // written to keep that way consistent, but it gives no notice
-      busy     <= 1'b0;
-      building <= 1'b0;
-      dropped  <= 1'b0;
-      if (installing && fill_if.ready) begin
-        installing <= 1'b0;
-      end
+      // The trace cache drops a claimed way in the same cycle
+      busy       <= 1'b0;
+      building   <= 1'b0;
+      installing <= 1'b0;
+      dropped    <= 1'b0;
     end else begin
       if (step) begin
         current <= chosen;
@@ -354,7 +350,8 @@ module dsc_tfill_encode
   assign fill_if.tag.dirs     = line.head.dirs;
   assign fill_if.tag.count    = slots;
 
-  // Notice one cycle after the write, never for a write lost to an invalidate.
+  // Notice one cycle after the write, never for a write lost to an invalidate
+  // or for a trace found resident.
   // The flop is seen through rst_n, since it holds anything before the first
   // edge of a reset.
   logic fill_valid_q;
@@ -363,7 +360,7 @@ module dsc_tfill_encode
     if (!rst_n) begin
       fill_valid_q <= 1'b0;
     end else begin
-      fill_valid_q <= installing && fill_if.ready && !invalidate && trace_en;
+      fill_valid_q <= installing && fill_if.ready && !fill_if.resident && !invalidate && trace_en;
     end
   end
 

@@ -8,9 +8,12 @@ interface dsc_fill_if;
   logic                    valid;
   logic                    ready;
 
+  // Taken without a write: the same trace is resident
+  logic                    resident;
+
   // Captured uops held or a build in progress
   logic                    busy;
-  logic [TcSetWidth-1:0]   set;
+  logic   [TcSetWidth-1:0] set;
   ttag_t                   tag;
   tline_t                  line;
 
@@ -20,21 +23,17 @@ interface dsc_fill_if;
       output set,
       output tag,
       output line,
-      input  ready
+      input ready,
+      input resident
   );
 
-  modport tc(
-      input  valid,
-      input  set,
-      input  tag,
-      input  line,
-      output ready
-  );
+  modport tc(input valid, input set, input tag, input line, output ready, output resident);
 
   modport mon(
       input busy,
       input valid,
       input ready,
+      input resident,
       input set,
       input tag,
       input line

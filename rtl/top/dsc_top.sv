@@ -190,6 +190,7 @@ module dsc_top
   assign fill_link.valid     = 1'b0;
   assign fill_link.busy      = 1'b0;
   assign fill_link.ready     = 1'b0;
+  assign fill_link.resident  = 1'b0;
   assign fill_link.set       = '0;
   assign fill_link.tag       = '0;
   assign fill_link.line      = '0;

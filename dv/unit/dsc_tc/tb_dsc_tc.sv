@@ -106,6 +106,9 @@ module tb_dsc_tc;
 
   way_t     m_way [Sets][Ways];
   bit       m_claimed;
+  bit       m_looked;
+  bit       m_look_resident;
+  int       m_look_set;
   int       m_fill_wait;
   int       m_claim_way;
   int       m_claim_set;
@@ -125,6 +128,9 @@ module tb_dsc_tc;
   ctx_t      m_f2_ctx;
 
   int n_lookups, n_hits, n_fills, n_fill_waits, n_invalidates, n_bubbles, n_multi;
+  int n_fill_drops;
+  int n_resident;
+  int n_meet_claim, n_meet_write;
 
   function automatic int set_of(pc_t pc);
     return int'(pc[TcSetWidth:1]);
@@ -194,12 +200,13 @@ module tb_dsc_tc;
       m_out[1] = 0;
       m_f2_valid = 0;
       m_claimed = 0;
+      m_looked = 0;
       m_fill_wait = 0;
       if (treq_ready != '0) fail("request ready during reset");
       if (fill_if.ready) fail("fill ready during reset");
     end else if (check_en) begin
       bit [NumThreads-1:0] redirect, exp_ready;
-      bit accept, hit, exp_fill_ready, fill_write, claim, bubble;
+      bit accept, hit, exp_fill_ready, fill_write, claim, bubble, look, take_resident;
       int way, s_req, s_fill, victim;
 
       // F2 outputs
@@ -232,7 +239,7 @@ module tb_dsc_tc;
         f2_line = m_f2_valid && m_f2_hit && m_f2_thread == t;
         f2_miss = m_f2_valid && !m_f2_hit && m_f2_thread == t;
         normal = !m_out[t] && !f2_miss && (int'(line_if.lines_free[t]) > int'(f2_line));
-        exp_ready[t] = ctrl_if.trace_en && ctrl_if.tc_clock_en && !flush_if.valid[t] &&
+        exp_ready[t] = ctrl_if.trace_en && !flush_if.valid[t] &&
                        !flush_if.invalidate && (redirect[t] || (normal && !redirect[1-t] && !bubble));
       end
       if (treq_ready !== exp_ready)
@@ -246,16 +253,30 @@ module tb_dsc_tc;
       // The hit of last cycle's lookup is recorded now, before a claim
       if (m_f2_valid && m_f2_hit) m_plru[m_f2_set] = touch(m_plru[m_f2_set], m_f2_way);
 
-      // Fill: a claim of the victim way, then the write when no lookup reads it
+      // Fill: a look at the set, a claim of the victim way, then the write
+      // when no lookup reads it; a trace resident with its count is taken at once
       s_fill = int'(fill_if.set);
-      victim = model_victim(s_fill, fill_if.tag);
-      claim = fill_if.valid && !m_claimed && ctrl_if.fill_clock_en && !flush_if.invalidate;
-      exp_fill_ready = m_claimed && ctrl_if.fill_clock_en && !accept;
+      look = fill_if.valid && !m_looked && !m_claimed && ctrl_if.trace_en &&
+             ctrl_if.fill_clock_en && !flush_if.invalidate;
+      claim = m_looked && !m_look_resident && ctrl_if.trace_en && ctrl_if.fill_clock_en &&
+              !flush_if.invalidate;
+      take_resident = m_looked && m_look_resident && ctrl_if.trace_en && ctrl_if.fill_clock_en &&
+                      !flush_if.invalidate;
+      victim = claim ? model_victim(m_look_set, fill_if.tag) : 0;
+      exp_fill_ready = ctrl_if.trace_en && ctrl_if.fill_clock_en &&
+                       ((m_claimed && !accept) || (m_looked && m_look_resident));
       if (fill_if.ready !== exp_fill_ready)
         fail($sformatf("fill ready %0d want %0d", fill_if.ready, exp_fill_ready));
+      if (fill_if.ready && (fill_if.resident !== (m_looked && m_look_resident)))
+        fail("fill resident flag");
       if (fill_if.valid && m_claimed && accept) n_fill_waits++;
       if (bubble) n_bubbles++;
-      fill_write = fill_if.valid && exp_fill_ready && !flush_if.invalidate;
+      fill_write = fill_if.valid && m_claimed && exp_fill_ready && !flush_if.invalidate;
+      if (take_resident) n_resident++;
+      if (flush_if.invalidate && m_f2_valid && m_f2_hit) begin
+        if (m_looked && !m_look_resident) n_meet_claim++;
+        if (m_claimed && exp_fill_ready && fill_if.valid) n_meet_write++;
+      end
 
       // Model step
       m_f2_valid = accept;
@@ -275,16 +296,22 @@ module tb_dsc_tc;
           m_f2_count = m_way[s_req][way].count;
         end
       end
-      if (claim) begin
-        m_way[s_fill][victim].valid = 1;
-        m_claim_set = s_fill;
-        m_way[s_fill][victim].thread = fill_if.tag.thread;
-        m_way[s_fill][victim].pc_tag = fill_if.tag.pc_tag;
-        m_way[s_fill][victim].ctx = fill_if.tag.ctx;
-        m_way[s_fill][victim].branches = fill_if.tag.branches;
-        m_way[s_fill][victim].dirs = fill_if.tag.dirs;
-        m_way[s_fill][victim].count = fill_if.tag.count;
-        m_plru[s_fill] = touch(m_plru[s_fill], victim);
+      if (m_claimed && !ctrl_if.trace_en) begin
+        // A disabled trace path drops the claimed fill and frees its way
+        n_fill_drops++;
+        m_way[m_claim_set][m_claim_way].valid = 0;
+        m_claimed = 0;
+        m_fill_wait = 0;
+      end else if (claim) begin
+        m_way[m_look_set][victim].valid = 1;
+        m_claim_set = m_look_set;
+        m_way[m_look_set][victim].thread = fill_if.tag.thread;
+        m_way[m_look_set][victim].pc_tag = fill_if.tag.pc_tag;
+        m_way[m_look_set][victim].ctx = fill_if.tag.ctx;
+        m_way[m_look_set][victim].branches = fill_if.tag.branches;
+        m_way[m_look_set][victim].dirs = fill_if.tag.dirs;
+        m_way[m_look_set][victim].count = fill_if.tag.count;
+        m_plru[m_look_set] = touch(m_plru[m_look_set], victim);
         m_claimed = 1;
         m_claim_way = victim;
         m_fill_wait = 0;
@@ -293,8 +320,21 @@ module tb_dsc_tc;
         m_way[m_claim_set][m_claim_way].line = fill_if.line;
         m_claimed = 0;
       end else if (m_claimed && m_fill_wait != 7) m_fill_wait++;
+      if (look) begin
+        m_look_set = s_fill;
+        m_look_resident = 0;
+        for (int w = 0; w < Ways; w++)
+          if (m_way[s_fill][w].valid && m_way[s_fill][w].thread == fill_if.tag.thread &&
+              m_way[s_fill][w].pc_tag == fill_if.tag.pc_tag && m_way[s_fill][w].ctx == fill_if.tag.ctx &&
+              m_way[s_fill][w].branches == fill_if.tag.branches &&
+              m_way[s_fill][w].dirs == fill_if.tag.dirs && m_way[s_fill][w].count == fill_if.tag.count)
+            m_look_resident = 1;
+        m_looked = 1;
+      end else if (claim || take_resident || !fill_if.valid) m_looked = 0;
+      if (!ctrl_if.trace_en) m_looked = 0;
       if (flush_if.invalidate) begin
         n_invalidates++;
+        m_looked = 0;
         m_claimed = 0;
         m_fill_wait = 0;
         for (int s = 0; s < Sets; s++) for (int w = 0; w < Ways; w++) m_way[s][w].valid = 0;
@@ -528,54 +568,171 @@ module tb_dsc_tc;
     end_blocks();
   endtask
 
-  // fence.i meets a line being read (in F2) and a fill write to the same way
-  task automatic case_invalidate_read_fill();
+  // Present a fill without waiting for it
+  task automatic present_fill(thread_t thread, pc_t pc, ctx_t ctx, logic [1:0] branches,
+                              logic [2:0] dirs, logic [4:0] count);
+    fill_if.valid = 1;
+    fill_if.set = pc[TcSetWidth:1];
+    fill_if.tag = '0;
+    fill_if.tag.valid = 1;
+    fill_if.tag.thread = thread;
+    fill_if.tag.pc_tag = tag_of(pc);
+    fill_if.tag.ctx = ctx;
+    fill_if.tag.branches = branches;
+    fill_if.tag.dirs = dirs;
+    fill_if.tag.count = count;
+    fill_if.line = random_line(pc);
+    fill_if.line.head.count = count;
+  endtask
+
+  // After an invalidate the trace misses, and a new install of it hits
+  task automatic check_gone_then_refill(pc_t pc, logic [2:0] dirs);
     int waited;
+    request(1, pc, ctx_pool[0], dirs, waited);
+    @(posedge clk);
+    if (tresp_hit) fail("trace hit after the invalidate");
+    @(negedge clk);
+    end_blocks();
+    fill(1, pc, ctx_pool[0], 1, dirs, 11);
+    request(1, pc, ctx_pool[0], dirs, waited);
+    @(posedge clk);
+    if (!tresp_hit || line_if.line !== last_fill_line) fail("new install after the invalidate not found");
+    @(negedge clk);
+  endtask
+
+  // fence.i meets a line being read in F2 and a fill claiming that line's way
+  task automatic case_invalidate_read_claim();
+    int meets;
     pc_t pc;
     tline_t old_line;
     pc = pc_pool[6];
+    meets = n_meet_claim;
     fill(1, pc, ctx_pool[0], 1, 3'b001, 12);
-    // The same trace again claims the way of the line just looked up
+    old_line = last_fill_line;
+    // Same trace with another count: it looks at the set while the old line
+    // is looked up, and claims that way in the next cycle
+    present_fill(1, pc, ctx_pool[0], 1, 3'b001, 14);
     treq_valid = 1;
     treq_thread = 1;
     treq_pc = pc;
     treq_ctx = ctx_pool[0];
     treq_dirs = 3'b001;
-    fill_if.valid = 1;
-    fill_if.set = pc[TcSetWidth:1];
-    fill_if.tag = '0;
-    fill_if.tag.valid = 1;
-    fill_if.tag.thread = 1;
-    fill_if.tag.pc_tag = tag_of(pc);
-    fill_if.tag.ctx = ctx_pool[0];
-    fill_if.tag.branches = 1;
-    fill_if.tag.dirs = 3'b001;
-    fill_if.tag.count = 14;
-    fill_if.line = random_line(pc);
     @(posedge clk);
-    if (!treq_ready[1]) fail("lookup not taken beside the claim");
-    old_line = last_fill_line;
+    if (!treq_ready[1]) fail("lookup not taken beside the fill look");
     @(negedge clk);
     treq_valid = 0;
-    // F2 now: the fill is ready to write and fence.i commits
     flush_if.invalidate = 1;
     @(posedge clk);
     if (!tresp_hit || !line_if.valid) fail("line in F2 lost to the invalidate");
     if (line_if.line !== old_line) fail("line in F2 changed by the fill");
-    if (!fill_if.ready) fail("fill not ready in the invalidate cycle");
+    if (dut.way_claim != '0) fail("fill claimed in the invalidate cycle");
     if (treq_ready != '0) fail("request ready during the invalidate");
     @(negedge clk);
     flush_if.invalidate = 0;
     fill_if.valid = 0;
-    request(1, pc, ctx_pool[0], 3'b001, waited);
-    @(posedge clk);
-    if (tresp_hit) fail("line valid after the invalidate");
-    @(negedge clk);
-    end_blocks();
+    if (n_meet_claim != meets + 1) fail("invalidate did not meet a claim and a line in F2");
+    check_gone_then_refill(pc, 3'b001);
   endtask
 
-  // A claimed fill waits while lookups are taken, and after four cycles the
-  // request port closes for one cycle to write it
+  // fence.i meets a line being read in F2 and the write of a claimed fill
+  task automatic case_invalidate_read_write();
+    int meets;
+    pc_t pc;
+    tline_t old_line;
+    pc = pc_pool[6];
+    meets = n_meet_write;
+    fill(1, pc, ctx_pool[0], 1, 3'b001, 12);
+    old_line = last_fill_line;
+    present_fill(1, pc, ctx_pool[0], 1, 3'b001, 13);
+    @(posedge clk);
+    @(negedge clk);
+    // The claim cycle takes a lookup of the old line, which is still visible
+    treq_valid = 1;
+    treq_thread = 1;
+    treq_pc = pc;
+    treq_ctx = ctx_pool[0];
+    treq_dirs = 3'b001;
+    @(posedge clk);
+    if (!treq_ready[1]) fail("lookup not taken beside the claim");
+    if (dut.way_claim == '0) fail("fill not claimed beside the lookup");
+    @(negedge clk);
+    treq_valid = 0;
+    flush_if.invalidate = 1;
+    @(posedge clk);
+    if (!tresp_hit || line_if.line !== old_line) fail("line in F2 lost or changed by the invalidate");
+    if (dut.way_write != '0) fail("fill written in the invalidate cycle");
+    @(negedge clk);
+    flush_if.invalidate = 0;
+    fill_if.valid = 0;
+    if (n_meet_write != meets + 1) fail("invalidate did not meet a fill write and a line in F2");
+    check_gone_then_refill(pc, 3'b001);
+  endtask
+
+  // A trace installed again with its count is taken without a claim or a
+  // write, and stays visible to lookups meanwhile
+  task automatic case_resident_install();
+    int resident, waited;
+    pc_t pc;
+    tline_t old_line;
+    pc = pc_pool[9];
+    resident = n_resident;
+    fill(0, pc, ctx_pool[1], 0, 0, 10);
+    old_line = last_fill_line;
+    present_fill(0, pc, ctx_pool[1], 0, 0, 10);
+    treq_valid = 1;
+    treq_thread = 0;
+    treq_pc = pc;
+    treq_ctx = ctx_pool[1];
+    treq_dirs = 0;
+    for (int c = 0; c < 3; c++) begin
+      bit taken;
+      @(posedge clk);
+      if (!treq_ready[0]) fail("lookup held by a resident install");
+      if (dut.way_write != '0 || dut.way_claim != '0) fail("resident install claimed or written");
+      if (c > 0 && (!tresp_hit || line_if.line !== old_line)) fail("resident trace hidden by its install");
+      taken = fill_if.valid && fill_if.ready;
+      @(negedge clk);
+      if (taken) fill_if.valid = 0;
+    end
+    treq_valid = 0;
+    fill_if.valid = 0;
+    if (n_resident != resident + 1) fail("resident install not taken");
+    @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  // The trace path is disabled with a fill looking at its set or claimed: the
+  // fill is dropped, a claimed way freed, and nothing is written
+  task automatic case_fill_disabled();
+    int waited, drops;
+    pc_t pc;
+    pc = pc_pool[5];
+    for (int claimed = 0; claimed < 2; claimed++) begin
+      drops = n_fill_drops;
+      present_fill(0, pc, ctx_pool[1], 0, 0, 9);
+      repeat (1 + claimed) begin
+        @(posedge clk);
+        if (fill_if.ready) fail("fill written without a claim");
+        @(negedge clk);
+      end
+      ctrl_if.trace_en = 0;
+      @(posedge clk);
+      if (fill_if.ready) fail("fill ready with the trace path disabled");
+      if (dut.way_write != '0 || dut.way_claim != '0) fail("fill claimed or written with the trace path disabled");
+      @(negedge clk);
+      fill_if.valid = 0;
+      ctrl_if.trace_en = 1;
+      if (n_fill_drops != drops + claimed) fail("claimed fill not dropped when the trace path was disabled");
+      request(0, pc, ctx_pool[1], 3'b000, waited);
+      @(posedge clk);
+      if (tresp_hit) fail("dropped fill hit");
+      @(negedge clk);
+      end_blocks();
+    end
+  endtask
+
+  // A fill looks at its set and claims its way beside lookups, and after four
+  // more cycles the request port closes for one cycle to write it
   task automatic case_fill_meets_lookup();
     int waited, writes_at;
     pc_t a, b;
@@ -608,7 +765,7 @@ module tb_dsc_tc;
       end else if (!treq_ready[0]) fail("lookup held with the fill not written");
       @(negedge clk);
     end
-    if (writes_at != 4) fail($sformatf("fill written after %0d lookups, want 4", writes_at));
+    if (writes_at != 5) fail($sformatf("fill written after %0d lookups, want 5", writes_at));
     treq_valid = 0;
     fill_if.valid = 0;
     request(0, b, ctx_pool[0], 0, waited);
@@ -792,7 +949,10 @@ module tb_dsc_tc;
 
     case_ready_at_cap();
     case_block_outstanding();
-    case_invalidate_read_fill();
+    case_invalidate_read_claim();
+    case_invalidate_read_write();
+    case_resident_install();
+    case_fill_disabled();
     case_fill_meets_lookup();
     case_plru();
     case_redirect_priority();

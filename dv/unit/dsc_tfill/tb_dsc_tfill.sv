@@ -228,6 +228,8 @@ module tb_dsc_tfill;
   int disable_rate = 0;
   int disabled_left = 0;
   int n_disables;
+  int n_presented_drops;
+  int n_resident;
   int ready_rate = 80;
   int gate_rate = 0;
   int inflight_limit = 24;
@@ -446,7 +448,8 @@ module tb_dsc_tfill;
           blocks[id].installed = 1;
           void'(thread_blocks[t].pop_front());
           n_installed++;
-          notice_due = ctrl_if.trace_en;
+          notice_due = ctrl_if.trace_en && !fill_if.resident;
+          if (fill_if.resident) n_resident++;
           notice_block = id;
         end
       end
@@ -495,6 +498,13 @@ module tb_dsc_tfill;
     end
     ctrl_if.trace_en = disabled_left == 0;
     if (disabled_left > 0) disabled_left--;
+
+    // The trace cache writes no install while the trace path is disabled
+    if (!ctrl_if.trace_en) fill_if.ready = 0;
+
+    // Every tenth install finds its trace resident and gives no notice; the
+    // count keeps the random stream of the other stimulus unchanged
+    fill_if.resident = fill_if.ready && (n_installed % 10 == 9);
 
     // Dispatch of one thread: a decode group of a block, or trace-path uops
     cap_thread = $urandom_range(0, 1);
@@ -620,13 +630,11 @@ module tb_dsc_tfill;
           blocks[inflight[cap_thread][i].block].dropped = 1;
     end
 
-    // Trace path disabled: everything captured goes, except an install already
-    // presented, whose way the trace cache has claimed; it is written without
-    // a notice
+    // Trace path disabled: everything captured goes, an install already
+    // presented included
     if (!ctrl_if.trace_en) begin
-      int keep_id = fill_if.valid ? presented_block(int'(fill_if.tag.thread)) : -1;
-      foreach (blocks[i])
-        if (blocks[i].any_captured && !blocks[i].installed && i != keep_id) blocks[i].dropped = 1;
+      if (fill_if.valid && presented_block(int'(fill_if.tag.thread)) >= 0) n_presented_drops++;
+      foreach (blocks[i]) if (blocks[i].any_captured && !blocks[i].installed) blocks[i].dropped = 1;
       abandon(0);
       abandon(1);
     end
@@ -689,6 +697,7 @@ module tb_dsc_tfill;
     ctrl_if.tc_clock_en = 1;
     ctrl_if.fill_clock_en = 1;
     fill_if.ready = 1;
+    fill_if.resident = 0;
   endtask
 
   // Retire everything in flight and let the encoder finish
@@ -837,6 +846,7 @@ module tb_dsc_tfill;
     drain();
     check_all_installed("trace path disabled");
     if (n_disables == 0) fail("trace path never disabled");
+    if (n_presented_drops == 0) fail("trace path never disabled with an install presented");
     disable_rate = 0;
     invalidate_rate = 30;
 
@@ -896,6 +906,7 @@ module tb_dsc_tfill;
              blocks.size(), n_installed, n_expected, n_dropped, n_malformed, n_flushes,
              n_mispredicts, n_invalidates, n_fill_waits, n_overflows);
     if (n_installed < 100) fail("too few installs to judge");
+    if (n_resident == 0) fail("no install found resident");
     if (errors == 0) begin
       $display("PASS tb_dsc_tfill");
       $finish;
