@@ -358,9 +358,12 @@ decode groups can be sent at any time.
 ===============
 
 dsc_tfill captures each decode-path uop as its bundle is dispatched, with its
-context, in a capture buffer of 48 uops per thread. A capture group is taken
-only when the buffer has room for six entries. A group that arrives in a cycle
-with a flush or a mispredict resolution of its thread is dropped whole.
+context, in a capture buffer of 48 uops per thread. A capture group is
+registered and placed in the buffer in the next cycle, and it is taken only
+when the buffer has room for six entries. A group that arrives in a cycle with
+a flush or a mispredict resolution of its thread is dropped whole, and so is a
+group whose youngest uop a flush or mispredict squashes in the cycle after its
+arrival.
 Retirement confirms captured uops in order, and a flush discards the squashed
 ones. A flush wins over a retirement in the same cycle. When a group finds no
 room, capture pauses until the next block start and the block being built is

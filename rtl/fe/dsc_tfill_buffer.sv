@@ -68,7 +68,7 @@ module dsc_tfill_buffer
   // State
   // ===========================================================================
 
-  slot_t              entry        [Depth];
+  slot_t              entry           [Depth];
   logic   [Depth-1:0] pending;
   logic   [Depth-1:0] bad;
   logic   [Depth-1:0] cut;
@@ -94,6 +94,73 @@ module dsc_tfill_buffer
   assign unconfirmed_now = unconfirmed - trimmed;
 
   // ===========================================================================
+  // Capture stage
+  // ===========================================================================
+
+  // A captured group is registered before it is placed, which keeps the lane
+  // pack off the capture port. A group captured with the fill clock off is
+  // lost, and the loss is applied when it is placed. A group is dropped whole
+  // when a flush or mispredict of its thread comes in its capture cycle, or
+  // squashes its youngest uop in the next cycle. The lanes hold one decode
+  // group, so a squash of any of them takes the youngest, and the block loses
+  // its later uops in any case.
+  logic                       stage_valid;
+  logic                       stage_lost;
+  ctx_t                       stage_ctx;
+  logic     [BundleWidth-1:0] stage_lanes;
+  capture_t [BundleWidth-1:0] stage_lane;
+  age_t                       stage_age;
+  age_t                       capture_age;
+  logic                       capture_take;
+  logic                       stage_clk;
+  logic                       stage_squash;
+
+  always_comb begin
+    capture_age = capture_lane[0].age;
+    for (int k = 1; k < BundleWidth; k++) begin
+      if (capture_lanes[k]) begin
+        capture_age = capture_lane[k].age;
+      end
+    end
+  end
+
+  assign capture_take = capture_valid && !flush_valid && !mispredict_valid && !invalidate;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+    end else begin
+      stage_valid <= capture_take;
+    end
+  end
+
+  dsc_clock_gate u_stage_gate (
+      .clk        (clk),
+      .enable     (capture_take),
+      .test_enable(1'b0),
+      .gated_clk  (stage_clk)
+  );
+
+  always_ff @(posedge stage_clk) begin
+    if (capture_take) begin
+      stage_lost  <= !enable;
+      stage_ctx   <= capture_ctx;
+      stage_lanes <= capture_lanes;
+      stage_lane  <= capture_lane;
+      stage_age   <= capture_age;
+    end
+  end
+
+  logic stage_flushed;
+  logic stage_cut;
+
+  assign stage_flushed = flush_valid && (flush_all || (stage_age == flush_age) || age_younger(
+      stage_age, flush_age
+  ));
+  assign stage_cut = mispredict_valid && age_younger(stage_age, mispredict_age);
+  assign stage_squash = stage_flushed || stage_cut;
+
+  // ===========================================================================
   // Squash by age
   // ===========================================================================
 
@@ -112,7 +179,7 @@ module dsc_tfill_buffer
       age = entry[i].uop.age;
       squash[i] = pending[i] && !confirmed[i] &&
           ((flush_valid && (flush_all || (age == flush_age) || age_younger(age, flush_age))) ||
-           (mispredict_valid && age_younger(age, mispredict_age)));
+          (mispredict_valid && age_younger(age, mispredict_age)));
       marked[i] = pending[i] && mispredict_valid && (age == mispredict_age);
     end
     squashed = count_t'($countones(squash));
@@ -131,28 +198,27 @@ module dsc_tfill_buffer
   logic                   started;
   logic                   room;
 
-  // A group arriving with a flush or mispredict of its thread is dropped whole,
-  // and a group is taken only with room for a full one. Lane positions then do
-  // not depend on either, which keeps the age compare and the lane count off
-  // the entry write enables; a block that loses uops this way is dropped like
-  // any other cut block.
+  // A group is taken only with room for a full one, so lane positions do not
+  // depend on the room or on a squash, which keeps the age compare and the lane
+  // count off the entry write enables. A block that loses uops this way is
+  // dropped like any other cut block.
   assign room     = count_now <= count_t'(Depth - BundleWidth);
-  assign group_ok = capture_valid && !flush_valid && !mispredict_valid;
+  assign group_ok = stage_valid && !stage_squash;
 
   always_comb begin
     logic seen_start;
     seen_start = 1'b0;
     for (int k = 0; k < BundleWidth; k++) begin
       // After a lost uop, capture resumes at the next block start
-      seen_start = seen_start || (capture_lanes[k] && capture_lane[k].block_start);
-      placed[k]  = capture_valid && capture_lanes[k] && (!skip || seen_start);
+      seen_start = seen_start || (stage_lanes[k] && stage_lane[k].block_start);
+      placed[k]  = stage_valid && stage_lanes[k] && (!skip || seen_start);
     end
     keep     = group_ok ? placed : '0;
     started  = skip && (keep != '0);
     overflow = (keep != '0) && !room;
   end
 
-  assign group_write = group_ok && enable && !invalidate && room;
+  assign group_write = group_ok && !stage_lost && !invalidate && room;
   assign write_lanes = group_write ? placed : '0;
 
   // Capture lanes come packed from lane 0, so the placed lanes are the lanes
@@ -167,7 +233,7 @@ module dsc_tfill_buffer
     found = !skip;
     shift = {{(BundleWidth - 1) {1'b0}}, !skip};
     for (int k = 0; k < BundleWidth; k++) begin
-      if (!found && capture_lanes[k] && capture_lane[k].block_start) begin
+      if (!found && stage_lanes[k] && stage_lane[k].block_start) begin
         shift[k] = 1'b1;
         found    = 1'b1;
       end
@@ -180,8 +246,8 @@ module dsc_tfill_buffer
     for (int r = 0; r < BundleWidth; r++) begin
       for (int j = 0; j < BundleWidth - r; j++) begin
         if (shift[j]) begin
-          packed_lane[r]  = capture_lane[r+j];
-          packed_valid[r] = capture_lanes[r+j];
+          packed_lane[r]  = stage_lane[r+j];
+          packed_valid[r] = stage_lanes[r+j];
         end
       end
     end
@@ -200,7 +266,7 @@ module dsc_tfill_buffer
 
   assign cut_index = wrap_sub(tail_now, count_t'(1));
   assign tail_open = (count_now != popped) && !entry[cut_index].uop.block_end && !cut[cut_index];
-  assign cut_now   = tail_open && (((keep != '0) && (!enable || overflow) && !skip)
+  assign cut_now   = tail_open && (((keep != '0) && (stage_lost || overflow) && !skip)
       || (group_write && packed_valid[0] && packed_lane[0].block_start));
   assign cut_ready = cut_now && (!pending[cut_index] || confirmed[cut_index]);
 
@@ -213,18 +279,18 @@ module dsc_tfill_buffer
   logic [Depth-1:0] written;
 
   for (genvar i = 0; i < Depth; i++) begin : g_entry
-    slot_t                  data;
-    slot_t                  write_data;
-    logic [BundleWidth-1:0] here;
-    logic                   target;
-    logic                   entry_clk;
+    slot_t                   data;
+    slot_t                   write_data;
+    logic  [BundleWidth-1:0] here;
+    logic                    target;
+    logic                    entry_clk;
 
     always_comb begin
       write_data = '0;
       for (int r = 0; r < BundleWidth; r++) begin
         here[r] = position[r] == index_t'(i);
         if (here[r]) begin
-          write_data = '{uop: packed_lane[r], ctx: capture_ctx};
+          write_data = '{uop: packed_lane[r], ctx: stage_ctx};
         end
       end
     end
@@ -313,7 +379,7 @@ module dsc_tfill_buffer
       trim_mask <= squash;
       ready_blocks <= ready_blocks + block_ends + count_t'(cut_ready)
           - count_t'(pop && head_valid && head_entry.block_end);
-      if (flush_valid || mispredict_valid || (keep != '0 && (!enable || overflow))) begin
+      if (flush_valid || mispredict_valid || (keep != '0 && (stage_lost || overflow))) begin
         skip <= 1'b1;
       end else if (started) begin
         skip <= 1'b0;
@@ -351,8 +417,8 @@ module dsc_tfill_buffer
     head_entry.block_end = head_slot.uop.block_end || cut[head];
   end
 
-  assign head_ctx   = head_slot.ctx;
-  assign head_bad   = bad[head] || cut[head];
-  assign holding    = count_now != '0;
+  assign head_ctx = head_slot.ctx;
+  assign head_bad = bad[head] || cut[head];
+  assign holding  = (count_now != '0) || stage_valid;
 
 endmodule

@@ -747,9 +747,13 @@ module tb_dsc_tfill;
   int n_overflows;
 
   always @(posedge clk) begin
-    if (rst_n && check_en && ctrl_if.fill_clock_en && !flush_if.invalidate) begin
-      if (dut.g_buffer[0].u_buffer.overflow && dut.g_buffer[0].u_buffer.keep != 0) lost(0);
-      if (dut.g_buffer[1].u_buffer.overflow && dut.g_buffer[1].u_buffer.keep != 0) lost(1);
+    if (rst_n && check_en && !flush_if.invalidate) begin
+      if (dut.g_buffer[0].u_buffer.overflow && dut.g_buffer[0].u_buffer.keep != 0 &&
+          !dut.g_buffer[0].u_buffer.stage_lost)
+        lost(0);
+      if (dut.g_buffer[1].u_buffer.overflow && dut.g_buffer[1].u_buffer.keep != 0 &&
+          !dut.g_buffer[1].u_buffer.stage_lost)
+        lost(1);
     end
   end
 
@@ -757,7 +761,7 @@ module tb_dsc_tfill;
     n_overflows++;
     if (!allow_overflow) fail("capture buffer overflowed in a run that must not");
     foreach (inflight[t][i])
-      if (inflight[t][i].cycle == cycle && inflight[t][i].block >= 0) blocks[inflight[t][i].block].dropped = 1;
+      if (inflight[t][i].cycle == cycle - 1 && inflight[t][i].block >= 0) blocks[inflight[t][i].block].dropped = 1;
     if (current[t] >= 0) blocks[current[t]].dropped = 1;
   endtask
 
