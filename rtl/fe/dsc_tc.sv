@@ -263,6 +263,17 @@ module dsc_tc
   logic               fill_write;
   logic               f2_touch;
 
+  // Fill state, valid bits and pseudo-LRU state change only under the tag
+  // clock enable
+  logic state_clk;
+
+  dsc_clock_gate u_state_gate (
+      .clk        (clk),
+      .enable     (ctrl_if.tc_clock_en),
+      .test_enable(1'b0),
+      .gated_clk  (state_clk)
+  );
+
   // A hit is recorded from F2, also in the cycles of a fill look
   assign f2_touch = f2_valid && f2_hit;
 
@@ -273,7 +284,7 @@ module dsc_tc
   assign look = fill_if.valid && !looked && !claimed && ctrl_if.trace_en && ctrl_if.fill_clock_en
       && !flush_if.invalidate;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge state_clk) begin
     if (look) begin
       look_set      <= fill_set;
       look_same     <= way_same;
@@ -283,7 +294,7 @@ module dsc_tc
   end
 
   // Kept equal to the set's state through every hit in the set
-  always_ff @(posedge clk) begin
+  always_ff @(posedge state_clk) begin
     if (look) begin
       look_plru <= (f2_touch && (f2_set == fill_set)) ? plru_touch(plru[fill_set], f2_way) :
           plru[fill_set];
@@ -341,7 +352,7 @@ module dsc_tc
     assign way_write[w] = fill_write && (claimed_way == way_t'(w));
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge state_clk) begin
     if (!rst_n || flush_if.invalidate || !ctrl_if.trace_en) begin
       looked <= 1'b0;
     end else if (look) begin
@@ -351,7 +362,7 @@ module dsc_tc
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge state_clk) begin
     if (!rst_n || flush_if.invalidate || fill_drop) begin
       claimed   <= 1'b0;
       fill_wait <= '0;
@@ -365,7 +376,7 @@ module dsc_tc
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge state_clk) begin
     if (claim) begin
       claimed_way <= victim;
       claimed_set <= look_set;
@@ -375,7 +386,7 @@ module dsc_tc
   assign claim_here = claimed && (claimed_set == req_set);
 
   // Invalidate wins over a fill write in the same cycle
-  always_ff @(posedge clk) begin
+  always_ff @(posedge state_clk) begin
     if (!rst_n || flush_if.invalidate) begin
       for (int s = 0; s < TcSets; s++) begin
         tag_valid[s] <= '0;
@@ -388,7 +399,7 @@ module dsc_tc
   end
 
   // Pseudo-LRU: a hit is recorded from F2, and a claim in the same set after it
-  always_ff @(posedge clk) begin
+  always_ff @(posedge state_clk) begin
     if (!rst_n) begin
       for (int s = 0; s < TcSets; s++) begin
         plru[s] <= '0;
@@ -415,13 +426,17 @@ module dsc_tc
   assign fill_slots  = fill_if.line.slot;
   assign fill_header = fill_if.line.head;
 
+  // Chip enable of each way's six macros
+  logic [TcWays-1:0] macro_enable;
+
   for (genvar w = 0; w < TcWays; w++) begin : g_way
     logic ram_ce;
     logic ram_we;
     set_t ram_addr;
 
-    assign ram_ce   = (accept && hit_onehot[w]) || way_write[w];
-    assign ram_we   = way_write[w];
+    assign ram_ce = (accept && hit_onehot[w]) || way_write[w];
+    assign macro_enable[w] = ram_ce;
+    assign ram_we = way_write[w];
     assign ram_addr = way_write[w] ? claimed_set : req_set;
 
     for (genvar m = 0; m < TcSlotMacros; m++) begin : g_slot_ram
@@ -456,7 +471,7 @@ module dsc_tc
   // ===========================================================================
 
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge state_clk) begin
     if (!rst_n) begin
       f2_valid_q <= 1'b0;
       f2_hit     <= 1'b0;

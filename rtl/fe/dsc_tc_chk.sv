@@ -23,7 +23,12 @@ module dsc_tc_chk
     input thread_t                  tresp_thread,
     input logic                     tresp_hit,
     input logic                     line_valid,
-    input logic    [NumThreads-1:0] block_done
+    input logic    [NumThreads-1:0] block_done,
+    input logic                     trace_en,
+    input logic                     tc_clock_en,
+    input logic    [    TcWays-1:0] macro_enable,
+    input logic    [    TcWays-1:0] hit_onehot,
+    input logic                     state_write
 );
 
   default clocking cb @(posedge clk);
@@ -79,6 +84,28 @@ module dsc_tc_chk
   a_write_needs_fill :
   assert property ((way_write != '0) |-> fill_valid && fill_ready);
 
+  // ===========================================================================
+  // Power
+  // ===========================================================================
+
+  // Only the hit way's macros on a lookup, none on a miss, none when idle
+  a_macro_hit :
+  assert property (accept && (hit_onehot != '0) |-> $onehot(
+      hit_onehot
+  ) && (macro_enable == hit_onehot));
+  a_macro_miss :
+  assert property (accept && (hit_onehot == '0) |-> macro_enable == '0);
+  a_macro_idle :
+  assert property (!accept |-> macro_enable == way_write);
+  a_macro_disabled :
+  assert property (!trace_en |-> macro_enable == '0);
+
+  // Tag state and fill state are written only under the tag clock enable
+  a_request_clock :
+  assert property (accept |-> tc_clock_en);
+  a_state_hold :
+  assert property (!tc_clock_en |-> !state_write);
+
   // The end of a decode block reopens its thread's requests in the next cycle
   for (genvar t = 0; t < NumThreads; t++) begin : g_thread
     a_block_done_reopens :
@@ -90,23 +117,29 @@ module dsc_tc_chk
 endmodule
 
 bind dsc_tc dsc_tc_chk u_dsc_tc_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .treq_valid  (treq_valid),
-    .treq_thread (treq_thread),
-    .treq_ready  (treq_ready),
-    .accept      (accept),
-    .way_write   (way_write),
-    .fill_valid  (fill_if.valid),
-    .fill_bubble (fill_bubble),
-    .fill_ready  (fill_if.ready),
-    .invalidate  (flush_if.invalidate),
-    .flush_valid (flush_if.valid),
-    .redirect    (redirect),
-    .outstanding (outstanding),
-    .tresp_valid (tresp_valid),
+    .clk(clk),
+    .rst_n(rst_n),
+    .treq_valid(treq_valid),
+    .treq_thread(treq_thread),
+    .treq_ready(treq_ready),
+    .accept(accept),
+    .way_write(way_write),
+    .fill_valid(fill_if.valid),
+    .fill_bubble(fill_bubble),
+    .fill_ready(fill_if.ready),
+    .invalidate(flush_if.invalidate),
+    .flush_valid(flush_if.valid),
+    .redirect(redirect),
+    .outstanding(outstanding),
+    .tresp_valid(tresp_valid),
     .tresp_thread(tresp_thread),
-    .tresp_hit   (tresp_hit),
-    .line_valid  (line_if.valid),
-    .block_done  (line_if.block_done)
+    .tresp_hit(tresp_hit),
+    .line_valid(line_if.valid),
+    .block_done(line_if.block_done),
+    .trace_en(ctrl_if.trace_en),
+    .tc_clock_en(ctrl_if.tc_clock_en),
+    .macro_enable(macro_enable),
+    .hit_onehot(hit_onehot),
+    .state_write (look || looked || claimed || fill_drop || f2_touch || accept || f2_valid
+        || flush_if.invalidate)
 );

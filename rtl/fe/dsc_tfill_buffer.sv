@@ -193,6 +193,7 @@ module dsc_tfill_buffer
   logic [BundleWidth-1:0] keep;
   logic [BundleWidth-1:0] write_lanes;
   logic                   group_ok;
+  logic                   group_place;
   logic                   group_write;
   logic                   overflow;
   logic                   started;
@@ -218,7 +219,8 @@ module dsc_tfill_buffer
     overflow = (keep != '0) && !room;
   end
 
-  assign group_write = group_ok && !stage_lost && !invalidate && room;
+  assign group_place = stage_valid && !stage_lost && room;
+  assign group_write = group_place && !stage_squash && !invalidate;
   assign write_lanes = group_write ? placed : '0;
 
   // Capture lanes come packed from lane 0, so the placed lanes are the lanes
@@ -276,6 +278,10 @@ module dsc_tfill_buffer
     assign position[r] = wrap_add(tail_now, count_t'(r));
   end
 
+  // Lanes are placed past the tail whatever a squash shows, which keeps the age
+  // compares off the entry write enables. A squashed group leaves the tail
+  // where it was, so its entries stay free.
+  logic [Depth-1:0] placing;
   logic [Depth-1:0] written;
 
   for (genvar i = 0; i < Depth; i++) begin : g_entry
@@ -296,17 +302,18 @@ module dsc_tfill_buffer
     end
 
     assign target     = (here & packed_valid) != '0;
-    assign written[i] = target && group_write;
+    assign placing[i] = target && group_place;
+    assign written[i] = placing[i] && !stage_squash && !invalidate;
 
     dsc_clock_gate u_entry_gate (
         .clk        (clk),
-        .enable     (written[i]),
+        .enable     (placing[i]),
         .test_enable(1'b0),
         .gated_clk  (entry_clk)
     );
 
     always_ff @(posedge entry_clk) begin
-      if (written[i]) begin
+      if (placing[i]) begin
         data <= write_data;
       end
     end

@@ -67,6 +67,15 @@ module tb_dsc_tc;
       .event_if      (event_if)
   );
 
+  // Tag clock enable as the power manager drives it, now and then held high
+  bit   tc_clock_extra;
+  logic treq_valid_q;
+
+  always @(posedge clk) treq_valid_q <= rst_n && treq_valid;
+
+  assign ctrl_if.tc_clock_en = !rst_n || treq_valid || treq_valid_q || fill_if.valid ||
+                               flush_if.invalidate || tc_clock_extra;
+
   // ===========================================================================
   // Failure reporting
   // ===========================================================================
@@ -388,7 +397,7 @@ module tb_dsc_tc;
     ctrl_if.replay_window = '0;
     ctrl_if.decode_hysteresis = '0;
     ctrl_if.decode_en = '0;
-    ctrl_if.tc_clock_en = 1;
+    tc_clock_extra = 1;
     ctrl_if.fill_clock_en = 1;
   endtask
 
@@ -898,7 +907,7 @@ module tb_dsc_tc;
       resolve_if.valid = {$urandom_range(0, 29) == 0, $urandom_range(0, 29) == 0};
       resolve_if.res[0].mispredict = $urandom_range(0, 1);
       resolve_if.res[1].mispredict = $urandom_range(0, 1);
-      ctrl_if.tc_clock_en = $urandom_range(0, 19) != 0;
+      tc_clock_extra = $urandom_range(0, 19) != 0;
       ctrl_if.fill_clock_en = $urandom_range(0, 19) != 0;
       ctrl_if.trace_en = $urandom_range(0, 49) != 0;
 
