@@ -268,8 +268,13 @@ module dsc_tfill_buffer
 
   assign cut_index = wrap_sub(tail_now, count_t'(1));
   assign tail_open = (count_now != popped) && !entry[cut_index].uop.block_end && !cut[cut_index];
-  assign cut_now   = tail_open && (((keep != '0) && (stage_lost || overflow) && !skip)
-      || (group_write && packed_valid[0] && packed_lane[0].block_start));
+  // The squash is applied last, because its age compare arrives late
+  logic cut_lost;
+  logic cut_start;
+
+  assign cut_lost  = (placed != '0) && (stage_lost || !room) && !skip;
+  assign cut_start = group_place && !invalidate && packed_valid[0] && packed_lane[0].block_start;
+  assign cut_now   = tail_open && !stage_squash && (cut_lost || cut_start);
   assign cut_ready = cut_now && (!pending[cut_index] || confirmed[cut_index]);
 
   index_t [BundleWidth-1:0] position;
@@ -358,6 +363,19 @@ module dsc_tfill_buffer
   assign kept   = count_t'($countones(write_lanes));
   assign popped = count_t'(pop && head_valid);
 
+  // Each pointer is formed with and without the group and then selected by
+  // the late group write
+  count_t placed_count;
+  count_t count_base;
+  count_t unconfirmed_base;
+  count_t blocks_base;
+
+  assign placed_count = count_t'($countones(placed));
+  assign count_base = count_now - popped;
+  assign unconfirmed_base = unconfirmed_now - retired;
+  assign blocks_base      = ready_blocks + block_ends
+      - count_t'(pop && head_valid && head_entry.block_end);
+
   always_ff @(posedge clk) begin
     if (!rst_n || invalidate) begin
       pending      <= '0;
@@ -380,12 +398,11 @@ module dsc_tfill_buffer
 
       head <= wrap_add(head, popped);
       confirm <= wrap_add(confirm, retired);
-      tail <= wrap_add(tail_now, kept);
-      count <= count_now + kept - popped;
-      unconfirmed <= unconfirmed_now + kept - retired;
+      tail <= group_write ? wrap_add(tail_now, placed_count) : tail_now;
+      count <= group_write ? count_base + placed_count : count_base;
+      unconfirmed <= group_write ? unconfirmed_base + placed_count : unconfirmed_base;
       trim_mask <= squash;
-      ready_blocks <= ready_blocks + block_ends + count_t'(cut_ready)
-          - count_t'(pop && head_valid && head_entry.block_end);
+      ready_blocks <= cut_ready ? blocks_base + count_t'(1) : blocks_base;
       if (flush_valid || mispredict_valid || (keep != '0 && (stage_lost || overflow))) begin
         skip <= 1'b1;
       end else if (started) begin
