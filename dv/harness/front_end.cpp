@@ -120,6 +120,12 @@ bool Neighborhood::next_path_instr(ThreadState &t, PathInstr &x) {
       }
     }
     if (i == t.halt_index) t.cursor_stopped = true;
+
+    // Fetch waits at fence.i and sfence.vma until their flush. The oracle has
+    // already run the stores before them, so code fetched past them would be
+    // checked against the new bytes, while the trace cache may rightly still
+    // hold the old ones until the invalidate.
+    if (x.uop.fu == Fu::Sys && (x.uop.op == SysFenceI || x.uop.op == SysSfenceVma)) t.cursor_stopped = true;
     return true;
   }
 
