@@ -28,7 +28,8 @@ module dsc_tfill_chk
     input logic   [NumThreads-1:0][5:0] squashed,
     input logic   [NumThreads-1:0][5:0] kept,
     input logic   [NumThreads-1:0][5:0] head,
-    input logic   [NumThreads-1:0][5:0] tail
+    input logic   [NumThreads-1:0][5:0] tail,
+    input logic                         quiet
 );
 
   default clocking cb @(posedge clk);
@@ -88,6 +89,20 @@ module dsc_tfill_chk
     // A disabled trace path holds no captured uop
     a_disabled_empty :
     assert property (!trace_en |=> count[t] == '0);
+
+    // Capture state holds while the fill clock enable is low with no work
+    a_idle_hold :
+    assert property (!enable && quiet |=> $stable(
+        count[t]
+    ) && $stable(
+        unconfirmed[t]
+    ) && $stable(
+        ready_blocks[t]
+    ) && $stable(
+        head[t]
+    ) && $stable(
+        tail[t]
+    ));
   end
 
 endmodule
@@ -95,26 +110,30 @@ endmodule
 bind dsc_tfill dsc_tfill_chk #(
     .Depth(CaptureDepth)
 ) u_dsc_tfill_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .fill_valid   (fill_if.valid),
-    .fill_ready   (fill_if.ready),
+    .clk(clk),
+    .rst_n(rst_n),
+    .fill_valid(fill_if.valid),
+    .fill_ready(fill_if.ready),
     .fill_resident(fill_if.resident),
-    .fill_set     (fill_if.set),
-    .fill_tag     (fill_if.tag),
-    .fill_line    (fill_if.line),
-    .invalidate   (flush_if.invalidate),
-    .trace_en     (ctrl_if.trace_en),
-    .notice_valid (fill_valid),
-    .enable       (ctrl_if.fill_clock_en),
-    .installing   (u_encode.installing),
-    .head_valid   (head_valid),
-    .pop          (pop),
-    .count        ({g_buffer[1].u_buffer.count, g_buffer[0].u_buffer.count}),
-    .unconfirmed  ({g_buffer[1].u_buffer.unconfirmed, g_buffer[0].u_buffer.unconfirmed}),
-    .ready_blocks ({g_buffer[1].u_buffer.ready_blocks, g_buffer[0].u_buffer.ready_blocks}),
-    .squashed     ({g_buffer[1].u_buffer.squashed, g_buffer[0].u_buffer.squashed}),
-    .kept         ({g_buffer[1].u_buffer.kept, g_buffer[0].u_buffer.kept}),
-    .head         ({g_buffer[1].u_buffer.head, g_buffer[0].u_buffer.head}),
-    .tail         ({g_buffer[1].u_buffer.tail, g_buffer[0].u_buffer.tail})
+    .fill_set(fill_if.set),
+    .fill_tag(fill_if.tag),
+    .fill_line(fill_if.line),
+    .invalidate(flush_if.invalidate),
+    .trace_en(ctrl_if.trace_en),
+    .notice_valid(fill_valid),
+    .enable(ctrl_if.fill_clock_en),
+    .installing(u_encode.installing),
+    .head_valid(head_valid),
+    .pop(pop),
+    .count({g_buffer[1].u_buffer.count, g_buffer[0].u_buffer.count}),
+    .unconfirmed({g_buffer[1].u_buffer.unconfirmed, g_buffer[0].u_buffer.unconfirmed}),
+    .ready_blocks({g_buffer[1].u_buffer.ready_blocks, g_buffer[0].u_buffer.ready_blocks}),
+    .squashed({g_buffer[1].u_buffer.squashed, g_buffer[0].u_buffer.squashed}),
+    .kept({g_buffer[1].u_buffer.kept, g_buffer[0].u_buffer.kept}),
+    .head({g_buffer[1].u_buffer.head, g_buffer[0].u_buffer.head}),
+    .tail({g_buffer[1].u_buffer.tail, g_buffer[0].u_buffer.tail}),
+    .quiet        (!capture_if.valid && (commit_if.valid == '0) && (flush_if.valid == '0)
+        && (resolve_if.valid == '0) && !flush_if.invalidate && ctrl_if.trace_en
+        && !g_buffer[0].u_buffer.stage_valid && !g_buffer[1].u_buffer.stage_valid
+        && (g_buffer[0].u_buffer.trim_mask == '0) && (g_buffer[1].u_buffer.trim_mask == '0))
 );
