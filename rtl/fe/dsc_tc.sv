@@ -242,6 +242,19 @@ module dsc_tc
     end
   end
 
+  // Hit fields by AND-OR on the one-hot hit, off the way encoder
+  logic [1:0] hit_branches;
+  logic [4:0] hit_count;
+
+  always_comb begin
+    hit_branches = '0;
+    hit_count    = '0;
+    for (int w = 0; w < TcWays; w++) begin
+      hit_branches = hit_branches | (way_body[w].key.branches & {2{hit_onehot[w]}});
+      hit_count    = hit_count | (way_count[w] & {5{hit_onehot[w]}});
+    end
+  end
+
   logic lookup_read;
   assign lookup_read = accept && hit_any;
 
@@ -265,7 +278,7 @@ module dsc_tc
 
   // Fill state, valid bits and pseudo-LRU state change only under the tag
   // clock enable
-  logic state_clk;
+  logic               state_clk;
 
   dsc_clock_gate u_state_gate (
       .clk        (clk),
@@ -497,8 +510,8 @@ module dsc_tc
       f2_thread   <= treq_thread;
       f2_set      <= req_set;
       f2_way      <= hit_way;
-      f2_branches <= way_body[hit_way].key.branches;
-      f2_count    <= way_body[hit_way].count;
+      f2_branches <= hit_branches;
+      f2_count    <= hit_count;
       f2_fetch_id <= treq_fetch_id;
       f2_ctx      <= treq_ctx;
     end
