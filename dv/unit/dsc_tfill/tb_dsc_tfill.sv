@@ -219,6 +219,7 @@ module tb_dsc_tfill;
   int n_fill_waits;
 
   int malformed_rate = 10;
+  int block_len_min = 1;
   int trace_path_rate = 30;
   int capture_rate = 35;
   int commit_rate = 60;
@@ -287,7 +288,7 @@ module tb_dsc_tfill;
     b.installed = 0;
     b.change_pos = -1;
     fault = ($urandom_range(0, 99) < malformed_rate) ? $urandom_range(1, 6) : 0;
-    len = $urandom_range(1, 16);
+    len = $urandom_range(block_len_min, 16);
     branches = 0;
     segments = 1;
     pc = next_pc[t];
@@ -745,21 +746,25 @@ module tb_dsc_tfill;
   // buffer's fill level depends on the encoder's pace, so the loss is taken
   // from the buffer and the expected installs follow it
   int n_overflows;
+  int n_refusals;
 
   always @(posedge clk) begin
     if (rst_n && check_en && !flush_if.invalidate) begin
       if (dut.g_buffer[0].u_buffer.overflow && dut.g_buffer[0].u_buffer.keep != 0 &&
           !dut.g_buffer[0].u_buffer.stage_lost)
-        lost(0);
+        lost(0, dut.g_buffer[0].u_buffer.starts_block);
       if (dut.g_buffer[1].u_buffer.overflow && dut.g_buffer[1].u_buffer.keep != 0 &&
           !dut.g_buffer[1].u_buffer.stage_lost)
-        lost(1);
+        lost(1, dut.g_buffer[1].u_buffer.starts_block);
     end
   end
 
-  task automatic lost(int t);
-    n_overflows++;
-    if (!allow_overflow) fail("capture buffer overflowed in a run that must not");
+  // A group that starts a block is refused without room for a whole trace;
+  // that drops the block before it is captured and is allowed in every run
+  task automatic lost(int t, bit at_start);
+    if (at_start) n_refusals++;
+    else n_overflows++;
+    if (!allow_overflow && !at_start) fail("capture buffer overflowed in a run that must not");
     foreach (inflight[t][i])
       if (inflight[t][i].cycle == cycle - 1 && inflight[t][i].block >= 0) blocks[inflight[t][i].block].dropped = 1;
     if (current[t] >= 0) blocks[current[t]].dropped = 1;
@@ -877,7 +882,7 @@ module tb_dsc_tfill;
     run(4000);
     drain();
     check_all_installed("full buffers");
-    if (n_overflows == 0) fail("capture buffer never filled");
+    if (n_overflows + n_refusals == 0) fail("capture buffer never filled");
 
     // Capture recovers from an overflow: at a pace that never fills the
     // buffer, no group is lost again and every retired block is installed
@@ -900,6 +905,44 @@ module tb_dsc_tfill;
     drain();
     check_all_installed("after overflow");
     allow_overflow = 1;
+
+    // Full-size blocks delivered faster than the encoder drains: the buffer
+    // stays at its limit, yet whole blocks are still captured and installed
+    begin
+      int installed_before, saved_malformed, saved_flush, saved_mis, saved_inv, saved_trace;
+      installed_before = n_installed;
+      saved_malformed = malformed_rate;
+      saved_flush = flush_rate;
+      saved_mis = mispredict_rate;
+      saved_inv = invalidate_rate;
+      saved_trace = trace_path_rate;
+      malformed_rate = 0;
+      flush_rate = 0;
+      mispredict_rate = 0;
+      invalidate_rate = 0;
+      trace_path_rate = 0;
+      block_len_min = 16;
+      capture_rate = 100;
+      inflight_limit = 60;
+      commit_rate = 100;
+      ready_rate = 100;
+      gate_rate = 0;
+      run(3000);
+      if (n_refusals == 0) fail("no block refused in the saturated run");
+      if (n_installed - installed_before < 20)
+        fail($sformatf("%0d installs in the saturated run", n_installed - installed_before));
+      drain();
+      check_all_installed("saturated");
+      block_len_min = 1;
+      malformed_rate = saved_malformed;
+      flush_rate = saved_flush;
+      mispredict_rate = saved_mis;
+      invalidate_rate = saved_inv;
+      trace_path_rate = saved_trace;
+      capture_rate = 35;
+      inflight_limit = 24;
+      commit_rate = 60;
+    end
 
     foreach (blocks[i]) begin
       if (blocks[i].malformed) n_malformed++;
@@ -908,7 +951,7 @@ module tb_dsc_tfill;
     end
     $display("tb_dsc_tfill: %0d blocks, %0d installed of %0d expected, %0d dropped, %0d malformed, %0d flushes, %0d mispredicts, %0d invalidates, %0d fill waits, %0d overflows",
              blocks.size(), n_installed, n_expected, n_dropped, n_malformed, n_flushes,
-             n_mispredicts, n_invalidates, n_fill_waits, n_overflows);
+             n_mispredicts, n_invalidates, n_fill_waits, n_overflows + n_refusals);
     if (n_installed < 100) fail("too few installs to judge");
     if (n_resident == 0) fail("no install found resident");
     if (errors == 0) begin
