@@ -201,21 +201,9 @@ module dsc_tfill_buffer
 
   // A group is taken only with room for a full one, so lane positions do not
   // depend on the room or on a squash, which keeps the age compare and the lane
-  // count off the entry write enables. A group that starts a block also needs
-  // room for a whole trace behind it. Otherwise a decode path that delivers
-  // faster than the encoder drains keeps the buffer at its limit, and every
-  // block loses a group and is cut.
-  logic                   starts_block;
-
-  always_comb begin
-    starts_block = 1'b0;
-    for (int k = 0; k < BundleWidth; k++) begin
-      starts_block = starts_block || (stage_lanes[k] && stage_lane[k].block_start);
-    end
-  end
-
-  assign room = starts_block ? (count_now <= count_t'(Depth - BundleWidth - TraceSlots))
-                             : (count_now <= count_t'(Depth - BundleWidth));
+  // count off the entry write enables. A block that loses uops this way is
+  // dropped like any other cut block.
+  assign room     = count_now <= count_t'(Depth - BundleWidth);
   assign group_ok = stage_valid && !stage_squash;
 
   always_comb begin
