@@ -359,11 +359,8 @@ decode groups can be sent at any time.
 
 dsc_tfill captures each decode-path uop as its bundle is dispatched, with its
 context, in a capture buffer of 48 uops per thread. A capture group is
-registered and placed in the buffer in the next cycle. It is taken only when
-the buffer has room for six entries, and a group that starts a block only when
-there is room for six entries and a whole trace of 16 uops. A decode path that
-delivers faster than the encoder drains therefore loses whole blocks rather
-than a group of every block. A group that arrives in a cycle with
+registered and placed in the buffer in the next cycle, and it is taken only
+when the buffer has room for six entries. A group that arrives in a cycle with
 a flush or a mispredict resolution of its thread is dropped whole, and so is a
 group whose youngest uop a flush or mispredict squashes in the cycle after its
 arrival.
