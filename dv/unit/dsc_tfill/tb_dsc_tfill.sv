@@ -746,25 +746,21 @@ module tb_dsc_tfill;
   // buffer's fill level depends on the encoder's pace, so the loss is taken
   // from the buffer and the expected installs follow it
   int n_overflows;
-  int n_refusals;
 
   always @(posedge clk) begin
     if (rst_n && check_en && !flush_if.invalidate) begin
       if (dut.g_buffer[0].u_buffer.overflow && dut.g_buffer[0].u_buffer.keep != 0 &&
           !dut.g_buffer[0].u_buffer.stage_lost)
-        lost(0, dut.g_buffer[0].u_buffer.starts_block);
+        lost(0);
       if (dut.g_buffer[1].u_buffer.overflow && dut.g_buffer[1].u_buffer.keep != 0 &&
           !dut.g_buffer[1].u_buffer.stage_lost)
-        lost(1, dut.g_buffer[1].u_buffer.starts_block);
+        lost(1);
     end
   end
 
-  // A group that starts a block is refused without room for a whole trace;
-  // that drops the block before it is captured and is allowed in every run
-  task automatic lost(int t, bit at_start);
-    if (at_start) n_refusals++;
-    else n_overflows++;
-    if (!allow_overflow && !at_start) fail("capture buffer overflowed in a run that must not");
+  task automatic lost(int t);
+    n_overflows++;
+    if (!allow_overflow) fail("capture buffer overflowed in a run that must not");
     foreach (inflight[t][i])
       if (inflight[t][i].cycle == cycle - 1 && inflight[t][i].block >= 0) blocks[inflight[t][i].block].dropped = 1;
     if (current[t] >= 0) blocks[current[t]].dropped = 1;
@@ -882,7 +878,7 @@ module tb_dsc_tfill;
     run(4000);
     drain();
     check_all_installed("full buffers");
-    if (n_overflows + n_refusals == 0) fail("capture buffer never filled");
+    if (n_overflows == 0) fail("capture buffer never filled");
 
     // Capture recovers from an overflow: at a pace that never fills the
     // buffer, no group is lost again and every retired block is installed
@@ -928,7 +924,6 @@ module tb_dsc_tfill;
       ready_rate = 100;
       gate_rate = 0;
       run(3000);
-      if (n_refusals == 0) fail("no block refused in the saturated run");
       if (n_installed - installed_before < 20)
         fail($sformatf("%0d installs in the saturated run", n_installed - installed_before));
       drain();
@@ -951,7 +946,7 @@ module tb_dsc_tfill;
     end
     $display("tb_dsc_tfill: %0d blocks, %0d installed of %0d expected, %0d dropped, %0d malformed, %0d flushes, %0d mispredicts, %0d invalidates, %0d fill waits, %0d overflows",
              blocks.size(), n_installed, n_expected, n_dropped, n_malformed, n_flushes,
-             n_mispredicts, n_invalidates, n_fill_waits, n_overflows + n_refusals);
+             n_mispredicts, n_invalidates, n_fill_waits, n_overflows);
     if (n_installed < 100) fail("too few installs to judge");
     if (n_resident == 0) fail("no install found resident");
     if (errors == 0) begin
