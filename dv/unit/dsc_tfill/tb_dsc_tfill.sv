@@ -219,6 +219,7 @@ module tb_dsc_tfill;
   int n_fill_waits;
 
   int malformed_rate = 10;
+  int block_len_min = 1;
   int trace_path_rate = 30;
   int capture_rate = 35;
   int commit_rate = 60;
@@ -228,6 +229,8 @@ module tb_dsc_tfill;
   int disable_rate = 0;
   int disabled_left = 0;
   int n_disables;
+  int n_presented_drops;
+  int n_resident;
   int ready_rate = 80;
   int gate_rate = 0;
   int inflight_limit = 24;
@@ -285,7 +288,7 @@ module tb_dsc_tfill;
     b.installed = 0;
     b.change_pos = -1;
     fault = ($urandom_range(0, 99) < malformed_rate) ? $urandom_range(1, 6) : 0;
-    len = $urandom_range(1, 16);
+    len = $urandom_range(block_len_min, 16);
     branches = 0;
     segments = 1;
     pc = next_pc[t];
@@ -446,7 +449,8 @@ module tb_dsc_tfill;
           blocks[id].installed = 1;
           void'(thread_blocks[t].pop_front());
           n_installed++;
-          notice_due = ctrl_if.trace_en;
+          notice_due = ctrl_if.trace_en && !fill_if.resident;
+          if (fill_if.resident) n_resident++;
           notice_block = id;
         end
       end
@@ -495,6 +499,13 @@ module tb_dsc_tfill;
     end
     ctrl_if.trace_en = disabled_left == 0;
     if (disabled_left > 0) disabled_left--;
+
+    // The trace cache writes no install while the trace path is disabled
+    if (!ctrl_if.trace_en) fill_if.ready = 0;
+
+    // Every tenth install finds its trace resident and gives no notice; the
+    // count keeps the random stream of the other stimulus unchanged
+    fill_if.resident = fill_if.ready && (n_installed % 10 == 9);
 
     // Dispatch of one thread: a decode group of a block, or trace-path uops
     cap_thread = $urandom_range(0, 1);
@@ -620,13 +631,11 @@ module tb_dsc_tfill;
           blocks[inflight[cap_thread][i].block].dropped = 1;
     end
 
-    // Trace path disabled: everything captured goes, except an install already
-    // presented, whose way the trace cache has claimed; it is written without
-    // a notice
+    // Trace path disabled: everything captured goes, an install already
+    // presented included
     if (!ctrl_if.trace_en) begin
-      int keep_id = fill_if.valid ? presented_block(int'(fill_if.tag.thread)) : -1;
-      foreach (blocks[i])
-        if (blocks[i].any_captured && !blocks[i].installed && i != keep_id) blocks[i].dropped = 1;
+      if (fill_if.valid && presented_block(int'(fill_if.tag.thread)) >= 0) n_presented_drops++;
+      foreach (blocks[i]) if (blocks[i].any_captured && !blocks[i].installed) blocks[i].dropped = 1;
       abandon(0);
       abandon(1);
     end
@@ -689,6 +698,7 @@ module tb_dsc_tfill;
     ctrl_if.tc_clock_en = 1;
     ctrl_if.fill_clock_en = 1;
     fill_if.ready = 1;
+    fill_if.resident = 0;
   endtask
 
   // Retire everything in flight and let the encoder finish
@@ -738,9 +748,13 @@ module tb_dsc_tfill;
   int n_overflows;
 
   always @(posedge clk) begin
-    if (rst_n && check_en && ctrl_if.fill_clock_en && !flush_if.invalidate) begin
-      if (dut.g_buffer[0].u_buffer.overflow && dut.g_buffer[0].u_buffer.keep != 0) lost(0);
-      if (dut.g_buffer[1].u_buffer.overflow && dut.g_buffer[1].u_buffer.keep != 0) lost(1);
+    if (rst_n && check_en && !flush_if.invalidate) begin
+      if (dut.g_buffer[0].u_buffer.overflow && dut.g_buffer[0].u_buffer.keep != 0 &&
+          !dut.g_buffer[0].u_buffer.stage_lost)
+        lost(0);
+      if (dut.g_buffer[1].u_buffer.overflow && dut.g_buffer[1].u_buffer.keep != 0 &&
+          !dut.g_buffer[1].u_buffer.stage_lost)
+        lost(1);
     end
   end
 
@@ -748,7 +762,7 @@ module tb_dsc_tfill;
     n_overflows++;
     if (!allow_overflow) fail("capture buffer overflowed in a run that must not");
     foreach (inflight[t][i])
-      if (inflight[t][i].cycle == cycle && inflight[t][i].block >= 0) blocks[inflight[t][i].block].dropped = 1;
+      if (inflight[t][i].cycle == cycle - 1 && inflight[t][i].block >= 0) blocks[inflight[t][i].block].dropped = 1;
     if (current[t] >= 0) blocks[current[t]].dropped = 1;
   endtask
 
@@ -837,6 +851,7 @@ module tb_dsc_tfill;
     drain();
     check_all_installed("trace path disabled");
     if (n_disables == 0) fail("trace path never disabled");
+    if (n_presented_drops == 0) fail("trace path never disabled with an install presented");
     disable_rate = 0;
     invalidate_rate = 30;
 
@@ -887,6 +902,43 @@ module tb_dsc_tfill;
     check_all_installed("after overflow");
     allow_overflow = 1;
 
+    // Full-size blocks delivered faster than the encoder drains: the buffer
+    // stays at its limit, yet whole blocks are still captured and installed
+    begin
+      int installed_before, saved_malformed, saved_flush, saved_mis, saved_inv, saved_trace;
+      installed_before = n_installed;
+      saved_malformed = malformed_rate;
+      saved_flush = flush_rate;
+      saved_mis = mispredict_rate;
+      saved_inv = invalidate_rate;
+      saved_trace = trace_path_rate;
+      malformed_rate = 0;
+      flush_rate = 0;
+      mispredict_rate = 0;
+      invalidate_rate = 0;
+      trace_path_rate = 0;
+      block_len_min = 16;
+      capture_rate = 100;
+      inflight_limit = 60;
+      commit_rate = 100;
+      ready_rate = 100;
+      gate_rate = 0;
+      run(3000);
+      if (n_installed - installed_before < 20)
+        fail($sformatf("%0d installs in the saturated run", n_installed - installed_before));
+      drain();
+      check_all_installed("saturated");
+      block_len_min = 1;
+      malformed_rate = saved_malformed;
+      flush_rate = saved_flush;
+      mispredict_rate = saved_mis;
+      invalidate_rate = saved_inv;
+      trace_path_rate = saved_trace;
+      capture_rate = 35;
+      inflight_limit = 24;
+      commit_rate = 60;
+    end
+
     foreach (blocks[i]) begin
       if (blocks[i].malformed) n_malformed++;
       else if (installable(i)) n_expected++;
@@ -896,6 +948,7 @@ module tb_dsc_tfill;
              blocks.size(), n_installed, n_expected, n_dropped, n_malformed, n_flushes,
              n_mispredicts, n_invalidates, n_fill_waits, n_overflows);
     if (n_installed < 100) fail("too few installs to judge");
+    if (n_resident == 0) fail("no install found resident");
     if (errors == 0) begin
       $display("PASS tb_dsc_tfill");
       $finish;
