@@ -296,6 +296,9 @@ void Neighborhood::issue(const Issue &s, unsigned port) {
     check_sources(t, u, s);
   }
 
+  note_dispatched(t, u);
+  note_issued(u);
+
   auto e = std::make_shared<Exec>();
   e->uop = u;
   e->issue = s;

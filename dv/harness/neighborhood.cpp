@@ -44,6 +44,9 @@ const char *usage_text() {
          "  --expect-rename-rate X     fail below X uops renamed per cycle\n"
          "  --expect-map-reads X       fail above X map reads per trace uop\n"
          "  --expect-repair-latency X  fail above X cycles per repair, or without repairs\n"
+         "  --expect-no-decode         fail when a decode group is taken in the window\n"
+         "  --expect-occupancy X       fail below X scheduler entries held on average in the window\n"
+         "  --expect-comparators X     fail at or above X percent of the wakeup comparators enabled\n"
          "  --log-front-end      print every trace request, response, install notice and flush\n"
          "  --quiet              print only failures and the summary\n";
 }
@@ -81,6 +84,9 @@ bool parse_options(int argc, char **argv, Options &o, std::string &message) {
       else if (a == "--expect-rename-rate") o.expect_rename_rate = std::stod(value("--expect-rename-rate"));
       else if (a == "--expect-map-reads") o.expect_map_reads = std::stod(value("--expect-map-reads"));
       else if (a == "--expect-repair-latency") o.expect_repair_latency = std::stod(value("--expect-repair-latency"));
+      else if (a == "--expect-no-decode") o.expect_no_decode = true;
+      else if (a == "--expect-occupancy") o.expect_occupancy = std::stod(value("--expect-occupancy"));
+      else if (a == "--expect-comparators") o.expect_comparators = std::stod(value("--expect-comparators"));
       else if (a == "--quiet") o.quiet = true;
       else if (a == "--log-front-end") o.log_front_end = true;
       else {
@@ -294,6 +300,7 @@ void Neighborhood::observe(const PinsIn &in, const PinsOut &out) {
   observe_lsq(out);
   observe_commit(out);
   observe_trap_and_flush(in, out);
+  measure_window(in, out);
 
   for (ThreadState &t : threads_) {
     if (!t.active || t.done || !front_end_enabled_ || stop_) continue;
@@ -458,120 +465,6 @@ uint64_t Neighborhood::read_counter(unsigned thread, unsigned index) {
 }
 
 // ---------------------------------------------------------------------------
-// Counters and targets
-// ---------------------------------------------------------------------------
-
-void Neighborhood::report_counters() {
-  for (unsigned t = 0; t < NumThreads; t++) {
-    for (unsigned k = 0; k < DSC_NUM_COUNTERS; k++) counters_[t][k] = read_counter(t, k);
-  }
-  auto sum = [&](unsigned k) { return counters_[0][k] + counters_[1][k]; };
-  auto ratio = [](uint64_t a, uint64_t b) { return b ? static_cast<double>(a) / static_cast<double>(b) : 0.0; };
-
-  uint64_t cycles = std::max(counters_[0][DSC_CNT_CYCLES], counters_[1][DSC_CNT_CYCLES]);
-  double rate = ratio(sum(DSC_CNT_RENAMED), cycles);
-  double hit_fraction = ratio(sum(DSC_CNT_HITS), sum(DSC_CNT_LOOKUPS));
-  double map_reads = ratio(sum(DSC_CNT_MAP_READS), sum(DSC_CNT_TRACE_RENAMED));
-  double comparators = ratio(sum(DSC_CNT_COMPARATORS), cycles);
-  double repair = ratio(sum(DSC_CNT_REPAIR_CYCLES), sum(DSC_CNT_REPAIRS));
-
-  std::printf("Counters (cycles %" PRIu64 ")\n", cycles);
-  std::printf("  %-34s %10s %10s\n", "counter", "thread 0", "thread 1");
-  static const char *const names[] = {"cycles",       "uops renamed", "trace uops renamed", "trace lookups",
-                                      "trace hits",   "map reads",    "comparators enabled", "replays",
-                                      "repairs",      "repair cycles", "walks",             "walk cycles",
-                                      "decode active", "commits"};
-  for (unsigned k = 0; k < DSC_NUM_COUNTERS; k++) {
-    std::printf("  %-34s %10" PRIu64 " %10" PRIu64 "\n", names[k], counters_[0][k], counters_[1][k]);
-  }
-  std::printf("Measured figures\n");
-  std::printf("  %-34s %10.3f   target >= 5.0 (trace-resident loops, no mispredicts or stalls)\n",
-              "uops renamed per cycle", rate);
-  std::printf("  %-34s %10.3f\n", "trace-cache hit fraction", hit_fraction);
-  std::printf("  %-34s %10.3f   target <= 0.7\n", "map reads per trace uop", map_reads);
-  std::printf("  %-34s %10.2f   of %u\n", "comparators enabled per cycle", comparators, DSC_NUM_COMPARATORS);
-  std::printf("  %-34s %9.1f%%   target < 40%% with the scheduler half full\n", "comparators enabled",
-              100.0 * comparators / DSC_NUM_COMPARATORS);
-  std::printf("  %-34s %10" PRIu64 "\n", "replays", sum(DSC_CNT_REPLAYS));
-  auto mean = [](const std::vector<uint64_t> &v) {
-    uint64_t total = 0;
-    for (uint64_t x : v) total += x;
-    return v.empty() ? 0.0 : static_cast<double>(total) / static_cast<double>(v.size());
-  };
-  auto most = [](const std::vector<uint64_t> &v) { return v.empty() ? 0 : *std::max_element(v.begin(), v.end()); };
-  double hit_repair = mean(repair_latency_single_);
-  std::printf("  %-34s %10.3f   all repairs, whatever the correct path\n", "repair latency per event", repair);
-  std::printf("  %-34s %10.3f   target <= 2, over %zu repairs whose correct path hit (max %" PRIu64 ")\n",
-              "repair latency, trace hit", hit_repair, repair_latency_single_.size(), most(repair_latency_single_));
-  std::printf("  %-34s %10.3f   limit 3, over %zu such repairs in both threads at once (max %" PRIu64 ")\n",
-              "repair latency, both threads", mean(repair_latency_both_), repair_latency_both_.size(),
-              most(repair_latency_both_));
-  std::printf("  %-34s %10" PRIu64 " single, %" PRIu64 " in both threads at once (limit 3 cycles)\n",
-              "mispredict resolutions presented", single_repairs_, simultaneous_repairs_);
-  std::printf("  %-34s %10" PRIu64 " walks, %" PRIu64 " walk cycles\n", "walks", sum(DSC_CNT_WALKS),
-              sum(DSC_CNT_WALK_CYCLES));
-
-  // Targets asked for on the command line
-  if (options_.expect_rename_rate > 0.0) {
-    Check &c = check("target uops renamed per cycle");
-    if (rate < options_.expect_rename_rate) {
-      c.failed = true;
-      fail(NoCheck, "renamed %.3f uops per cycle, target %.1f", rate, options_.expect_rename_rate);
-    }
-  }
-  if (options_.expect_map_reads > 0.0) {
-    Check &c = check("target map reads per trace uop");
-    if (sum(DSC_CNT_TRACE_RENAMED) == 0 || map_reads > options_.expect_map_reads) {
-      c.failed = true;
-      fail(NoCheck, "%.3f map reads per trace uop over %" PRIu64 " trace uops, target %.1f", map_reads,
-           sum(DSC_CNT_TRACE_RENAMED), options_.expect_map_reads);
-    }
-  }
-  if (options_.expect_repair_latency > 0.0) {
-    Check &c = check("target repair latency");
-    double bound = options_.expect_repair_latency;
-    double both = mean(repair_latency_both_);
-    if (repair_latency_single_.empty() || static_cast<double>(most(repair_latency_single_)) > bound) {
-      c.failed = true;
-      fail(NoCheck, "repair latency up to %" PRIu64 " (mean %.3f) over %zu repairs whose correct path hit, bound %.1f",
-           most(repair_latency_single_), hit_repair, repair_latency_single_.size(), bound);
-    }
-    if (static_cast<double>(most(repair_latency_both_)) > bound + 1.0) {
-      c.failed = true;
-      fail(NoCheck, "repair latency up to %" PRIu64 " (mean %.3f) over %zu repairs in both threads at once, limit %.1f",
-           most(repair_latency_both_), both, repair_latency_both_.size(), bound + 1.0);
-    }
-  }
-
-  // Counters against what the ports showed, unless presetn cleared them mid-run
-  if (!presetn_pulsed_ && options_.measure_cycles == 0 && !stop_) {
-    Check &c = check("counters against the ports");
-    for (unsigned t = 0; t < NumThreads; t++) {
-      const ThreadState &s = threads_[t];
-      if (counters_[t][DSC_CNT_COMMITS] != s.commits) {
-        c.failed = true;
-        fail(NoCheck, "thread %u CntCommits %" PRIu64 ", commit port showed %" PRIu64, t, counters_[t][DSC_CNT_COMMITS],
-             s.commits);
-      }
-      if (trace_ports_ && counters_[t][DSC_CNT_LOOKUPS] != s.lookups) {
-        c.failed = true;
-        fail(NoCheck, "thread %u CntLookups %" PRIu64 ", requests taken %" PRIu64, t, counters_[t][DSC_CNT_LOOKUPS],
-             s.lookups);
-      }
-      if (trace_ports_ && counters_[t][DSC_CNT_HITS] != s.hits) {
-        c.failed = true;
-        fail(NoCheck, "thread %u CntHits %" PRIu64 ", hit responses %" PRIu64, t, counters_[t][DSC_CNT_HITS], s.hits);
-      }
-      if (counters_[t][DSC_CNT_RENAMED] < s.commits) {
-        c.failed = true;
-        fail(NoCheck, "thread %u CntRenamed %" PRIu64 " below its commits %" PRIu64, t, counters_[t][DSC_CNT_RENAMED],
-             s.commits);
-      }
-    }
-  }
-}
-
-// ---------------------------------------------------------------------------
 // Run
 // ---------------------------------------------------------------------------
 
@@ -634,6 +527,7 @@ int Neighborhood::run() {
   apb_write(DSC_REG_COUNT_CTRL, DSC_COUNT_CTRL_CLEAR);
   for (ThreadState &t : threads_) t.last_commit_cycle = cycle_;
   front_end_enabled_ = true;
+  if (options_.measure_cycles == 0) open_window();
   uint64_t start = cycle_;
   note("Run starts at cycle %" PRIu64 "\n", start);
 
@@ -641,8 +535,6 @@ int Neighborhood::run() {
   uint64_t preset_probe_release = 0;
   uint64_t reset_end = 0;
   uint64_t preset_end = 0;
-  ApbOp measure_clear;
-  ApbOp measure_freeze;
 
   while (!stop_ && !all_done()) {
     uint64_t run_cycle = cycle_ - start;
@@ -697,22 +589,23 @@ int Neighborhood::run() {
 
     // measurement window
     if (options_.measure_cycles && run_cycle == options_.measure_from) {
-      measure_clear.write = true;
-      measure_clear.address = DSC_REG_COUNT_CTRL;
-      measure_clear.data = DSC_COUNT_CTRL_CLEAR;
-      apb_queue_.push_back(&measure_clear);
+      window_clear_.write = true;
+      window_clear_.address = DSC_REG_COUNT_CTRL;
+      window_clear_.data = DSC_COUNT_CTRL_CLEAR;
+      apb_queue_.push_back(&window_clear_);
     }
     if (options_.measure_cycles && run_cycle == options_.measure_from + options_.measure_cycles) {
-      measure_freeze.write = true;
-      measure_freeze.address = DSC_REG_COUNT_CTRL;
-      measure_freeze.data = DSC_COUNT_CTRL_FREEZE;
-      apb_queue_.push_back(&measure_freeze);
+      window_freeze_.write = true;
+      window_freeze_.address = DSC_REG_COUNT_CTRL;
+      window_freeze_.data = DSC_COUNT_CTRL_FREEZE;
+      apb_queue_.push_back(&window_freeze_);
     }
 
     cycle();
   }
 
   // Let queued register accesses finish before the counters are read
+  if (options_.measure_cycles == 0) close_window();
   repairs_closed_ = true;
   for (int i = 0; i < 64 && !apb_queue_.empty(); i++) cycle();
   if (!apb_queue_.empty()) {

@@ -17,6 +17,7 @@
 #include <unordered_map>
 #include <vector>
 
+#include "dsc_regs.h"
 #include "engine_ports.h"
 #include "rv_exec.h"
 #include "rv_iss.h"
@@ -55,6 +56,9 @@ struct Options {
   double expect_rename_rate = 0.0;
   double expect_map_reads = 0.0;
   double expect_repair_latency = 0.0;
+  bool expect_no_decode = false;
+  double expect_occupancy = 0.0;
+  double expect_comparators = 0.0;
 };
 
 // Parses the command line; returns false with a message on a bad option
@@ -112,6 +116,10 @@ struct DynUop {
   unsigned redirect_generation = 0;
   bool repaired = false;
   bool value_written = false;
+
+  // scheduler occupancy as the ports show it
+  bool dispatch_seen = false;
+  bool waiting = false;
 };
 
 using DynPtr = std::shared_ptr<DynUop>;
@@ -319,6 +327,14 @@ class Neighborhood {
   uint64_t read_counter(unsigned thread, unsigned index);
   void report_counters();
 
+  // measurement window and scheduler occupancy, seen at the ports
+  void open_window();
+  void close_window();
+  void measure_window(const PinsIn &in, const PinsOut &out);
+  void note_dispatched(ThreadState &t, const DynPtr &uop);
+  void note_issued(const DynPtr &uop);
+  void note_squashed(const DynPtr &uop);
+
   // results; a failure of thread NoCheck marks only the check set by its caller
   static constexpr int NoCheck = -2;
   void fail(int thread, const char *format, ...) __attribute__((format(printf, 3, 4)));
@@ -409,12 +425,25 @@ class Neighborhood {
   std::string stop_reason_;
 
   // counters and measured figures
-  std::array<std::array<uint64_t, 14>, NumThreads> counters_{};
+  std::array<std::array<uint64_t, DSC_NUM_COUNTERS>, NumThreads> counters_{};
   uint64_t simultaneous_repairs_ = 0;
   uint64_t single_repairs_ = 0;
-  uint64_t measure_start_ = 0;
-  uint64_t measure_end_ = 0;
-  bool measuring_ = false;
+
+  // window of the measured figures, from the counter clear to the freeze
+  struct Window {
+    bool open = false;
+    bool closed = false;
+    uint64_t first = 0;
+    uint64_t cycles = 0;
+    std::array<uint64_t, NumThreads> decode_enabled{};
+    std::array<uint64_t, NumThreads> decode_groups{};
+    uint64_t occupancy_sum = 0;
+    unsigned occupancy_peak = 0;
+  };
+  Window window_;
+  ApbOp window_clear_;
+  ApbOp window_freeze_;
+  unsigned occupancy_ = 0;
 };
 
 }  // namespace dsc

@@ -197,6 +197,7 @@ void Neighborhood::observe_lsq(const PinsOut &out) {
       u->lsq_allocated = true;
       u->rob_known = true;
       u->rob_id = a.rob_id;
+      note_dispatched(t, u);
     }
     if (a.store) {
       if (++t.stores_out > StoreCredits) fail(t.thread, "store allocation beyond the 16 credits");
@@ -376,6 +377,7 @@ void Neighborhood::commit_one(ThreadState &t, const CommitLane &lane) {
 
 void Neighborhood::squash_uop(ThreadState &t, const DynPtr &u) {
   u->squashed = true;
+  note_squashed(u);
   drop_exec_of(u);
   if (u->dst_known && tag_owner_[u->dst_tag.tag.index()] == u->serial) tag_owner_[u->dst_tag.tag.index()] = 0;
   std::uniform_int_distribution<unsigned> delay(1, options_.stall > 0.0 ? 8 : 1);
