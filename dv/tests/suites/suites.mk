@@ -45,6 +45,11 @@ $(eval $(call top_suite,reset-preset,--t0 $(P)/sha.elf --t1 $(P)/qsort.elf --spi
 # a thread held at a small cap must not stop the other (second review case 2)
 $(eval $(call top_suite,caps,--t0 $(P)/sha.elf --t1 $(P)/qsort.elf --spike --seed 23 --rob-cap0 2 --sched-cap0 6,23))
 
+# comparators enabled with the scheduler at least half full: divide chains
+# hold their dependents waiting while independent uops keep the buses driven
+$(eval $(call top_suite,comparators,--t0 $(P)/chains.elf --t1 $(P)/chains.elf --spike --seed 45 --mispredict 0 \
+  --measure-from 1000 --measure-cycles 3000 --expect-occupancy 48 --expect-comparators 40,45))
+
 # -----------------------------------------------------------------------------
 # Full build only
 # -----------------------------------------------------------------------------
@@ -57,12 +62,17 @@ $(eval $(call top_suite,trace-off,--t0 $(P)/sha.elf --t1 $(P)/loop13.elf --spike
 $(eval $(call top_suite,slow-decode,--t0 $(P)/branchy.elf --t1 $(P)/qsort.elf --spike --seed 33 --decode-delay 9 --mispredict 0.02,33))
 
 # rename rate and map reads on trace-resident loops, both threads (review finding 9)
-# The window lies inside the loop under test, after its traces are resident.
-# loop5 holds one branch in five uops and I3 takes one control transfer a
-# cycle, so 5.0 is the most it can reach.
+# The window lies inside the loop under test, after its traces are resident,
+# and no decode group may be taken in it. loop5 holds one branch in five uops
+# and I3 takes one control transfer a cycle, so 5.0 is the most it can reach.
 TOP_MEASURE := --seed 41 --mispredict 0 --measure-from 2500 --measure-cycles 2000 \
-               --expect-rename-rate 5.0 --expect-map-reads 0.7
+               --expect-rename-rate 5.0 --expect-map-reads 0.7 --expect-no-decode
 $(foreach body,5 9 13 16 24,$(eval $(call top_suite,rate-loop$(body),--t0 $(P)/loop$(body).elf --t1 $(P)/loop$(body).elf $(TOP_MEASURE),41)))
+
+# loop shapes: three conditional branches in every 16-uop trace, and a trace
+# that ends in an indirect jump taken through a table
+$(eval $(call top_suite,rate-branch3,--t0 $(P)/branch3.elf --t1 $(P)/branch3.elf --spike $(TOP_MEASURE),41))
+$(eval $(call top_suite,rate-indirect,--t0 $(P)/indirect.elf --t1 $(P)/indirect.elf --spike $(TOP_MEASURE),41))
 
 # repair latency while a checkpoint is held, the other thread running; loop16
 # is one trace an iteration, so the correct path after its exit is a hit
