@@ -439,6 +439,7 @@ void Neighborhood::schedule_reports(const ExecPtr &e) {
     case Fu::Fdiv:
     case Fu::Amo: {
       uint64_t wake = t + LateWakeMinLat + extra(random_);
+      if (fu != Fu::Amo) wake = std::max<uint64_t>(wake, t + options_.divide_latency);
       if (e->writes) {
         late_wakes_.push_back(Report{wake, e});
         e->reports++;

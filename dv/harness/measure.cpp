@@ -261,7 +261,10 @@ void Neighborhood::report_counters() {
   block.missing("trace-cache ways enabled per lookup", "not counted by this engine");
 #endif
 #ifdef DSC_CNT_BANK_GATED
-  block.figure("scheduler bank-cycles gated", ratio(sum(DSC_CNT_BANK_GATED), SchedBanks * cycles), 3);
+  // Banks are shared, so take the larger of the two blocks, whether the engine
+  // counts gated banks in one thread's block or in both.
+  uint64_t gated = std::max(counters_[0][DSC_CNT_BANK_GATED], counters_[1][DSC_CNT_BANK_GATED]);
+  block.figure("scheduler bank-cycles gated", ratio(gated, SchedBanks * cycles), 3);
 #else
   block.missing("scheduler bank-cycles gated", "not counted by this engine");
 #endif

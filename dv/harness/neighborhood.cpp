@@ -37,6 +37,7 @@ const char *usage_text() {
          "  --preset-at N        assert presetn alone at cycle N, in mid-traffic\n"
          "  --reset-cycles N     length of each mid-run reset (default 4)\n"
          "  --decode-delay N     cycles from a miss to the first decode group (default 2)\n"
+         "  --divide-latency N   cycles from a divide's select to its result, at least 7\n"
          "  --measure-from N     clear the counters at cycle N\n"
          "  --measure-cycles N   freeze the counters N cycles later\n"
          "  --rob-cap0 N         ROB cap of thread 0 in rows, written at the start\n"
@@ -77,6 +78,7 @@ bool parse_options(int argc, char **argv, Options &o, std::string &message) {
       else if (a == "--preset-at") o.preset_at = std::stoull(value("--preset-at"));
       else if (a == "--reset-cycles") o.reset_cycles = std::stoul(value("--reset-cycles"));
       else if (a == "--decode-delay") o.decode_delay = std::stoul(value("--decode-delay"));
+      else if (a == "--divide-latency") o.divide_latency = std::stoul(value("--divide-latency"));
       else if (a == "--measure-from") o.measure_from = std::stoull(value("--measure-from"));
       else if (a == "--measure-cycles") o.measure_cycles = std::stoull(value("--measure-cycles"));
       else if (a == "--rob-cap0") o.rob_cap0 = std::stoul(value("--rob-cap0"));

@@ -59,6 +59,7 @@ struct Options {
   bool expect_no_decode = false;
   double expect_occupancy = 0.0;
   double expect_comparators = 0.0;
+  unsigned divide_latency = 0;
 };
 
 // Parses the command line; returns false with a message on a bad option

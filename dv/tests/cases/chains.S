@@ -3,10 +3,10 @@
 # =============================================================================
 
 #ifndef ITERATIONS
-#define ITERATIONS 800
+#define ITERATIONS 600
 #endif
 
-#define RESULT_WORDS 12
+#define RESULT_WORDS 16
 
   .macro seed_state
   li s2, 0x12345
@@ -15,12 +15,18 @@
   li s6, 0
   li s7, 0
   li a5, 0
+  li a6, 0
+  li a7, 0
+  li t1, 0
+  li t2, 0
+  li t3, 0
+  li a2, 7
   fmv.d.x f0, zero
   fadd.d f0, f0, f3
   fmv.d.x f4, zero
   fmv.d.x f5, zero
-  fmv.d.x f6, zero
-  fmv.d.x f7, zero
+  fmv.d.x f8, zero
+  fmv.d.x f9, zero
   .endm
 
   .macro save_state base
@@ -30,32 +36,44 @@
   sd s6, 24(\base)
   sd s7, 32(\base)
   sd a5, 40(\base)
-  fsd f0, 48(\base)
-  fsd f4, 56(\base)
-  fsd f5, 64(\base)
-  fsd f6, 72(\base)
-  fsd f7, 80(\base)
-  sd a2, 88(\base)
+  sd a6, 48(\base)
+  sd a7, 56(\base)
+  sd t1, 64(\base)
+  sd t2, 72(\base)
+  fsd f0, 80(\base)
+  fsd f4, 88(\base)
+  fsd f5, 96(\base)
+  sd t3, 104(\base)
+  fsd f8, 112(\base)
+  fsd f9, 120(\base)
   .endm
 
-# One divide of each class per pass, each on the last one's result, so every
-# pass waits a divide latency. Four uops of each class wait on a divide with
-# their other operand ready, while five uops need nothing from the chains and
-# issue at once.
+# One divide of each class a pass, each on the last one's result, so every pass
+# waits a divide latency. Its dependents wait in the four banks in proportion
+# to their sizes, one of them on both operands, while eleven uops need nothing
+# from the chains and keep the wakeup buses driven.
   .macro pass
   fdiv.d f0, f0, f1
   div s2, s2, s3
   fadd.d f4, f0, f3
   fmul.d f5, f0, f3
-  fsub.d f6, f0, f3
-  fadd.d f7, f0, f1
   add s4, s2, a2
   xor s5, s2, a3
-  sub s6, s2, a2
+  sub s6, s2, s4
   or s7, s2, a3
+  srli t3, s2, 5
+  sd s4, 0(a1)
+  fsd f4, 8(a1)
+  sd s5, 16(a1)
   add a5, a5, a3
+  xor a6, a6, a2
+  sub a7, a7, a3
+  addi t1, t1, 3
   ld a2, 0(a0)
-  sd a5, 0(a1)
+  ld t2, 8(a0)
+  sd a5, 24(a1)
+  fadd.d f8, f8, f3
+  fmul.d f9, f3, f3
   .endm
 
   .text
@@ -82,27 +100,25 @@ main:
 
 # loop under test
   seed_state
-  li a2, 7
   li t0, ITERATIONS
   .align 2
 1:
   pass
   addi t0, t0, -1
   bnez t0, 1b
-  la t1, results
-  save_state t1
+  la t6, results
+  save_state t6
 
 # same work unrolled twice, as the expected values
   seed_state
-  li a2, 7
   li t0, ITERATIONS / 2
 2:
   pass
   pass
   addi t0, t0, -1
   bnez t0, 2b
-  la t1, results + 8 * RESULT_WORDS
-  save_state t1
+  la t6, results + 8 * RESULT_WORDS
+  save_state t6
 
 # both result areas must agree word for word
   la t4, results
@@ -130,10 +146,11 @@ main:
   .align 3
 table:
   .dword 0x0123456789abcdef
+  .dword 0x0f0e0d0c0b0a0908
 
   .bss
   .align 3
 stores:
-  .zero 16
+  .zero 32
 results:
   .zero 16 * RESULT_WORDS

@@ -46,9 +46,10 @@ $(eval $(call top_suite,reset-preset,--t0 $(P)/sha.elf --t1 $(P)/qsort.elf --spi
 $(eval $(call top_suite,caps,--t0 $(P)/sha.elf --t1 $(P)/qsort.elf --spike --seed 23 --rob-cap0 2 --sched-cap0 6,23))
 
 # comparators enabled with the scheduler at least half full: divide chains
-# hold their dependents waiting while independent uops keep the buses driven
+# behind a 24-cycle divider hold their dependents waiting, while independent
+# uops keep the buses driven
 $(eval $(call top_suite,comparators,--t0 $(P)/chains.elf --t1 $(P)/chains.elf --spike --seed 45 --mispredict 0 \
-  --measure-from 1000 --measure-cycles 3000 --expect-occupancy 48 --expect-comparators 40,45))
+  --divide-latency 24 --measure-from 2000 --measure-cycles 6000 --expect-occupancy 48 --expect-comparators 40,45))
 
 # -----------------------------------------------------------------------------
 # Full build only
