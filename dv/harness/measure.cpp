@@ -35,11 +35,11 @@ const char *counter_name(unsigned k) {
     case DSC_CNT_WALK_CYCLES: return "walk cycles";
     case DSC_CNT_DECODE_ACTIVE: return "decode active";
     case DSC_CNT_COMMITS: return "commits";
-#ifdef DSC_CNT_WAY_ENABLES
-    case DSC_CNT_WAY_ENABLES: return "trace-cache way enables";
-#endif
 #ifdef DSC_CNT_BANK_GATED
     case DSC_CNT_BANK_GATED: return "bank cycles gated";
+#endif
+#ifdef DSC_CNT_TC_ENABLES
+    case DSC_CNT_TC_ENABLES: return "trace-cache way enables";
 #endif
     default: return nullptr;
   }
@@ -69,8 +69,7 @@ std::string format(const char *pattern, ...) {
 // Counter block
 // ---------------------------------------------------------------------------
 
-// One printed block per run: the raw counters of both threads, then one line
-// per figure in the order added, so a new figure is one more call.
+// Prints the raw counters of both threads, then the figures in the order added
 class CounterBlock {
  public:
   void counter(const std::string &name, uint64_t thread0, uint64_t thread1) {
@@ -153,12 +152,11 @@ void Neighborhood::measure_window(const PinsIn &in, const PinsOut &out) {
 // Scheduler occupancy
 // ---------------------------------------------------------------------------
 
-// The ports show a dispatch only for memory uops (LSQ allocation) and show
-// every issue. Dispatch is in program order per thread, so an allocation or an
-// issue proves every older uop of its thread dispatched. An entry is counted
-// from that proof to the uop's first issue, which is a lower bound on the
-// specification's allocation: the last bundles are seen late, and entries held
-// after select for poison are not counted.
+// The ports show a dispatch only for a memory uop (LSQ allocation), but
+// dispatch is in program order, so an allocation or an issue proves every
+// older uop of the thread dispatched. An entry is counted from that proof to
+// its uop's first issue. This is a lower bound, because the last bundles are
+// seen late and entries held for poison after select are not counted.
 void Neighborhood::note_dispatched(ThreadState &t, const DynPtr &u) {
   if (u->dispatch_seen) return;
   auto it = std::find(t.flight.rbegin(), t.flight.rend(), u);
@@ -213,7 +211,7 @@ void Neighborhood::report_counters() {
     block.counter(name ? name : format("counter %u", k), counters_[0][k], counters_[1][k]);
   }
 
-  // figures in the customer's order
+  // target figures
   block.figure("uops renamed per cycle", rate, 3, "target >= 5.0 on trace-resident loops, no mispredicts or stalls");
   if (trace_ports_) {
     block.figure("trace-cache hit fraction", hit_fraction, 3);
@@ -239,7 +237,7 @@ void Neighborhood::report_counters() {
               format("single, %" PRIu64 " in both threads at once", simultaneous_repairs_));
   block.count("walks", sum(DSC_CNT_WALKS), format("%" PRIu64 " walk cycles", sum(DSC_CNT_WALK_CYCLES)));
 
-  // decode path and scheduler, from the ports over the window
+  // decode path and scheduler at the ports
   block.figure("decode enabled fraction", (decode_enabled[0] + decode_enabled[1]) / NumThreads, 3,
                format("thread 0 %.3f, thread 1 %.3f, over %" PRIu64 " cycles at the ports", decode_enabled[0],
                       decode_enabled[1], window_.cycles));
@@ -250,10 +248,13 @@ void Neighborhood::report_counters() {
                       100.0 * occupancy / SchedEntries, window_.occupancy_peak));
 
   // power enables
-#ifdef DSC_CNT_WAY_ENABLES
+  // The engine-wide counters sit in one thread's block and read zero in the
+  // other, so the larger of the two is taken.
+  [[maybe_unused]] auto engine = [&](unsigned k) { return std::max(counters_[0][k], counters_[1][k]); };
+#ifdef DSC_CNT_TC_ENABLES
   if (trace_ports_) {
-    block.figure("trace-cache ways enabled per lookup", ratio(sum(DSC_CNT_WAY_ENABLES), sum(DSC_CNT_LOOKUPS)), 3,
-                 "of 4");
+    block.figure("trace-cache ways enabled per lookup", ratio(engine(DSC_CNT_TC_ENABLES), sum(DSC_CNT_LOOKUPS)), 3,
+                 "of 4 ways");
   } else {
     block.missing("trace-cache ways enabled per lookup", "no trace path in this build");
   }
@@ -261,10 +262,7 @@ void Neighborhood::report_counters() {
   block.missing("trace-cache ways enabled per lookup", "not counted by this engine");
 #endif
 #ifdef DSC_CNT_BANK_GATED
-  // Banks are shared, so take the larger of the two blocks, whether the engine
-  // counts gated banks in one thread's block or in both.
-  uint64_t gated = std::max(counters_[0][DSC_CNT_BANK_GATED], counters_[1][DSC_CNT_BANK_GATED]);
-  block.figure("scheduler bank-cycles gated", ratio(gated, SchedBanks * cycles), 3);
+  block.figure("scheduler bank-cycles gated", ratio(engine(DSC_CNT_BANK_GATED), SchedBanks * cycles), 3);
 #else
   block.missing("scheduler bank-cycles gated", "not counted by this engine");
 #endif
@@ -336,7 +334,7 @@ void Neighborhood::report_counters() {
     Check &c = check("target comparators enabled");
     if (cycles == 0 || comparator_percent >= options_.expect_comparators) {
       c.failed = true;
-      fail(NoCheck, "%.1f%% of the %u wakeup comparators enabled per cycle over %" PRIu64 " cycles, target below %.1f%%",
+      fail(NoCheck, "%.1f%% of the %u wakeup comparators enabled per cycle over %" PRIu64 " cycles, target < %.1f%%",
            comparator_percent, DSC_NUM_COMPARATORS, cycles, options_.expect_comparators);
     }
   }

@@ -1,5 +1,5 @@
 # =============================================================================
-# indirect.S : hot loop that ends its trace in an indirect jump
+# indirect.S : hot loop whose trace ends in an indirect jump
 # =============================================================================
 
 # 16 instructions an iteration, 1,000 passes
