@@ -103,12 +103,29 @@ random-0 to -15    Random harness timing and stalls, wrong-path rates of 0,
 reset-rst          rst_n alone in mid-traffic, an access in the first cycle
 reset-preset       presetn alone in mid-traffic, an access in the first cycle
 caps               A thread held at a small cap while the other runs
+comparators        Comparators enabled under 40% with at least 48 scheduler
+                   entries held on average, divide chains behind a 24-cycle
+                   divider in both threads
 decode-only        The decode path alone
 trace-off          Trace path disabled by register
 slow-decode        Hits alternating with misses behind a slow decoder
-rate-loopN         Rename rate and map reads on trace-resident loops
+rate-loopN         Rename rate and map reads on trace-resident loops, no
+                   decode group taken in the window
+rate-branch3       As rate-loopN, three conditional branches in each trace
+rate-indirect      As rate-loopN, each trace ending in an indirect jump
 repair             Repair latency per event with the other thread running
 =================  =========================================================
+
+Every run ends with one block of figures. The counters are read over APB, over
+the measurement window where one is set (``--measure-from``,
+``--measure-cycles``), and the targets follow the specification's formulas.
+The decode enable fraction and the decode groups taken are counted at the
+ports over the same window. Scheduler occupancy is not a port, so the harness
+counts a uop as held from the first proof of its dispatch to its first issue.
+Dispatch is in program order, so an LSQ allocation or an issue proves every
+older uop of the thread dispatched. The count is a lower bound, because the
+last bundles are seen late and entries held for poison after select are not
+counted.
 
 Besides the Spike comparison, the harness holds the transaction-level
 reference model of the engine. It checks that each issued source tag names the
@@ -142,8 +159,8 @@ Case   Test                                               State
 7      dsc_tc request ready with a thread at its cap      run
 8      dsc_tc hit while a decode block is outstanding;    run
        slow-decode suite
-9      dsc_rat line-boundary bundles; rate-loopN suites   run, loop16 only
-                                                          passing
+9      dsc_rat line-boundary bundles; rate-loopN suites   run, loop5 and
+                                                          loop9 passing
 10     dsc_sched mixed latencies on one port              run
 11     dsc_ckpt and dsc_rob repair and walk; repair       run, suite
        suite, simultaneous resolutions                    failing
