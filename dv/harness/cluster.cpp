@@ -303,6 +303,9 @@ void Neighborhood::issue(const Issue &s, unsigned port) {
     check_sources(t, u, s);
   }
 
+  note_dispatched(t, u);
+  note_issued(u);
+
   auto e = std::make_shared<Exec>();
   e->uop = u;
   e->issue = s;
@@ -443,6 +446,7 @@ void Neighborhood::schedule_reports(const ExecPtr &e) {
     case Fu::Fdiv:
     case Fu::Amo: {
       uint64_t wake = t + LateWakeMinLat + extra(random_);
+      if (fu != Fu::Amo) wake = std::max<uint64_t>(wake, t + options_.divide_latency);
       if (e->writes) {
         late_wakes_.push_back(Report{wake, e});
         e->reports++;
