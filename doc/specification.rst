@@ -793,7 +793,12 @@ is reusable from t+7. Each load port therefore holds at most
 ``LoadOutcomeLat`` + 2 = 7 of its 8 bits, so a load never waits for a bit.
 
 A broadcast carries the union of its uop's source poisons, plus its own bit for
-a load. Each scheduler operand keeps the poison of its producer. The ready table
+a load. Each scheduler operand keeps the poison of its producer. An operand
+woken by a broadcast is ready for select in the next cycle, while the bus
+poison enters the operand's poison register a cycle later and is read from a
+copy of the bus poison until then. A clear or a cancel in that cycle acts on
+the operand as if its poison were already stored, so no rule below changes. The
+ready table
 keeps, beside each tag's ready bit, the poison of the broadcast that set it, so
 that a uop dispatched during a load's shadow inherits the load's poison. An
 entry selected with nonzero source poison stays allocated until that poison
@@ -888,17 +893,22 @@ resolves on its thread's resolution lane, no earlier than u+4.
 7.7 Reissue Bound and Replay Throttle
 =====================================
 
-A cancelled uop of a thread that is not demoted is selected again within 2 x
-(``BankEntries`` - 1) + LatMax cycles of the cycle in which its operands are all
-ready again, where LatMax is the longest fixed latency on its port. This gives
-at most 49 cycles on banks 0 to 2 and 50 on bank 3, and 50 cycles is the bound
-of the specification. Under oldest-first select at most 23 older candidates
-compete for the port. If each took the port once in the window, the bound would
-be ``BankEntries`` + LatMax - 1, but a competitor can itself be cancelled and
-reissue once in the window, which gives the larger figure. A uop of a demoted
-thread is bounded by the same figure, counted from the end of its demotion
-window. The bound relies on the LSQ answering a reissued load with a hit or a
-miss after a bounded number of conflicts.
+A cancelled uop is selected again within the reissue bound of 23 cycles
+(``ReissueBound``, one less than ``BankEntries``). The bound counts the cycles
+from the cancel to the uop's next select in which the uop is a select
+candidate and is not selected. A cycle is not counted while an operand of the
+uop waits for its producer's broadcast, while its thread is demoted, or while a
+serializing uop is not yet its thread's oldest. A cancel acting in a later
+cycle starts the count again from that cycle. A conflicted load is a candidate
+from its cancel cycle, so with no older competitor it is selected in that cycle.
+
+The bound follows from the select order. In a cycle in which the uop is a
+candidate and is not selected, an older entry of its bank is selected on one of
+its ports, because a candidate always has a port whose result cycle is free
+(only I0 mixes latencies, and its ALU uops can also take I1). Each of the other
+23 entries is selected at most once between two cancels, and an entry written
+later is younger than the uop. The replay throttle's demotion places a thread's
+entries after all others, so its cycles are not counted.
 
 dsc_replay counts, per thread, the load outcomes that cancel (miss or conflict)
 over consecutive windows of ``RegReplayWin`` cycles starting after reset. A

@@ -45,6 +45,10 @@ rename/dsc_rename.sv
 sched/dsc_disp_ready.sv
 sched/dsc_disp.sv
 sched/dsc_sched_port.sv
+sched/dsc_sched_slot.sv
+sched/dsc_sched_operand.sv
+sched/dsc_sched_state.sv
+sched/dsc_sched_select.sv
 sched/dsc_sched_bank.sv
 sched/dsc_sched.sv
 sched/dsc_replay_throttle.sv

@@ -100,7 +100,7 @@ package dsc_pkg;
   localparam int ReserveDepth    = 8;
 
   // A cancelled uop is selected again within this many cycles of its operands being ready
-  localparam int ReissueBound    = 2 * (BankEntries - 1) + LatFpu;
+  localparam int ReissueBound    = BankEntries - 1;
 
   // Load-store queue credits per thread
   localparam int LoadCredits     = 24;
@@ -472,6 +472,24 @@ package dsc_pkg;
   // A load hit completes on its LD lane when its poison bit clears
   localparam int CompLatLoad     = LoadOutcomeLat + 1;
   localparam int CompLatFpu      = LatFpu;
+
+  // Entry of a scheduler bank, held from dispatch to release
+  localparam int BankPorts       = 3;
+
+  typedef struct packed {
+    thread_t                  thread;
+    rob_id_t                  rob_id;
+    age_t                     age;
+    uop_t                     uop;
+    fetch_id_t                fetch_id;
+    ptag_ref_t [NumSrcs-1:0]  src_tag;
+    ptag_ref_t                dst_tag;
+    ckpt_ref_t                ckpt;
+    logic [BankPorts-1:0]     port_ok;
+    logic [NumLatClasses-1:0] lat_onehot;
+    lat_class_e               lat;
+    logic                     serial;
+  } sched_entry_t;
 
   // ===========================================================================
   // APB registers

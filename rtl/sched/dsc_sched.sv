@@ -55,6 +55,8 @@ module dsc_sched
   logic       [ NumWakeBuses-1:0]                              bus_valid;
   ptag_t      [ NumWakeBuses-1:0]                              bus_tag;
   poison_t    [ NumWakeBuses-1:0]                              bus_poison;
+  poison_t    [NumIssuePorts-1:0]                              bus_poison_q;
+  logic       [NumIssuePorts-1:0]                              iss_wake;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     localparam int Ports = bank_ports(bank);
@@ -64,6 +66,7 @@ module dsc_sched
     // Only bank 2 has a third port, so the others leave it unread
     // verilator lint_off UNUSEDSIGNAL
     logic       [            2:0]                    issue_valid;
+    logic       [            2:0]                    issue_wake;
     issue_t     [            2:0]                    issue;
     lat_class_e [            2:0]                    issue_class;
     // verilator lint_on UNUSEDSIGNAL
@@ -79,35 +82,37 @@ module dsc_sched
     end
 
     dsc_sched_bank u_bank (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .bank       (2'(bank)),
-        .write_valid(write_valid),
-        .write_entry(sched_if.entry),
-        .wake_valid (bus_valid),
-        .wake_tag   (bus_tag),
-        .wake_poison(bus_poison),
-        .clear_next (poison_if.clear_next),
-        .cancel_next(poison_if.cancel_next),
-        .miss_next  (poison_if.miss_next),
-        .demote_next(poison_if.demote_next),
-        .bit_ready  (poison_if.bit_ready),
-        .bit_id     (poison_if.bit_id),
-        .flush_valid(flush_if.valid),
-        .flush_all  (flush_if.all),
-        .flush_age  (flush_if.age),
-        .head_valid (flush_if.oldest_valid),
-        .head_age   (flush_if.oldest_age),
-        .class_busy (busy),
-        .issue_valid(issue_valid),
-        .issue      (issue),
-        .issue_class(issue_class),
-        .count      (sched_if.count[bank]),
-        .waiting    (waiting[bank])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .bank         (2'(bank)),
+        .write_valid  (write_valid),
+        .write_entry  (sched_if.entry),
+        .wake_valid   (bus_valid),
+        .wake_tag     (bus_tag),
+        .wake_poison_q(bus_poison_q),
+        .clear_next   (poison_if.clear_next),
+        .cancel_next  (poison_if.cancel_next),
+        .miss_next    (poison_if.miss_next),
+        .demote_next  (poison_if.demote_next),
+        .bit_ready    (poison_if.bit_ready),
+        .bit_id       (poison_if.bit_id),
+        .flush_valid  (flush_if.valid),
+        .flush_all    (flush_if.all),
+        .flush_age    (flush_if.age),
+        .head_valid   (flush_if.oldest_valid),
+        .head_age     (flush_if.oldest_age),
+        .class_busy   (busy),
+        .issue_valid  (issue_valid),
+        .issue_wake   (issue_wake),
+        .issue        (issue),
+        .issue_class  (issue_class),
+        .count        (sched_if.count[bank]),
+        .waiting      (waiting[bank])
     );
 
     for (genvar port = 0; port < Ports; port++) begin : g_port
       assign iss_valid[bank_port(bank, port)]  = issue_valid[port];
+      assign iss_wake[bank_port(bank, port)]   = issue_wake[port];
       assign iss[bank_port(bank, port)]        = issue[port];
       assign port_class[bank_port(bank, port)] = issue_class[port];
     end
@@ -122,6 +127,7 @@ module dsc_sched
         .clk(clk),
         .rst_n(rst_n),
         .select_valid(iss_valid[port]),
+        .select_wake(iss_wake[port]),
         .select_class(port_class[port]),
         .select_thread(iss[port].thread),
         .select_age(iss[port].age),
@@ -163,6 +169,15 @@ module dsc_sched
     assign bus_valid[NumIssuePorts+lane] = rst_n && late_valid[lane] && !squashed;
     assign bus_tag[NumIssuePorts+lane] = late[lane].tag;
     assign bus_poison[NumIssuePorts+lane] = '0;
+  end
+
+  // Port bus poison for the banks' operands, which merge it a cycle after the wakeup
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bus_poison_q <= '0;
+    end else begin
+      bus_poison_q <= bus_poison[NumIssuePorts-1:0];
+    end
   end
 
   assign wake_if.valid  = bus_valid;

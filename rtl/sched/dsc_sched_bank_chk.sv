@@ -10,28 +10,43 @@ module dsc_sched_bank_chk
     input logic clk,
     input logic rst_n,
 
-    input logic    [   Entries-1:0]                     valid_q,
-    input logic    [   Entries-1:0]                     issued_q,
-    input logic    [   Entries-1:0]                     own_valid_q,
-    input logic    [   Entries-1:0]                     fill_q,
-    input logic    [   Entries-1:0]                     cancel_hit,
-    input logic    [   Entries-1:0]                     replay_now,
-    input logic    [   Entries-1:0]                     demoted,
-    input logic    [   Entries-1:0][       Entries-1:0] older_q,
-    input logic    [           2:0][       Entries-1:0] request,
-    input logic    [           2:0][       Entries-1:0] grant,
-    input logic    [   Entries-1:0]                     written,
-    input logic    [   Entries-1:0]                     all_ready,
-    input logic    [   Entries-1:0]                     serial_ok,
-    input logic    [   Entries-1:0]                     squash,
-    input poison_t [   Entries-1:0]                     poison_union,
-    input poison_t                                      cancel,
-    input logic    [NumThreads-1:0]                     demote,
-    input logic    [   Entries-1:0]                     entry_thread,
-    input logic    [NumThreads-1:0][BankIndexWidth-1:0] count,
-    input logic    [   Entries-1:0][       NumSrcs-1:0] src_valid,
-    input logic    [   Entries-1:0][       NumSrcs-1:0] ready_q,
-    input poison_t [   Entries-1:0][       NumSrcs-1:0] poison_q
+    input logic       [     Entries-1:0]                     valid_q,
+    input logic       [     Entries-1:0]                     issued_q,
+    input logic       [     Entries-1:0]                     own_valid_q,
+    input logic       [     Entries-1:0]                     fill_q,
+    input logic       [     Entries-1:0]                     cancel_hit,
+    input logic       [     Entries-1:0]                     replay_now,
+    input logic       [     Entries-1:0]                     candidate,
+    input logic       [     Entries-1:0]                     demoted,
+    input logic       [     Entries-1:0][       Entries-1:0] older_q,
+    input logic       [             2:0][       Entries-1:0] request,
+    input logic       [             2:0][       Entries-1:0] grant,
+    input logic                                              is_load_bank,
+    input logic       [NumLoadPorts-1:0]                     bit_ready,
+    input logic       [             2:0]                     issue_valid,
+    input logic       [             2:0]                     issue_wake,
+    input lat_class_e [             2:0]                     issue_class,
+    input issue_t     [             2:0]                     issue,
+    input logic       [     Entries-1:0]                     written,
+    input logic       [     Entries-1:0]                     all_ready,
+    input logic       [     Entries-1:0]                     serial_ok,
+    input logic       [     Entries-1:0]                     squash,
+    input poison_t    [     Entries-1:0]                     poison_union,
+    input poison_t                                           cancel,
+    input logic       [  NumThreads-1:0]                     demote,
+    input logic       [     Entries-1:0]                     entry_thread,
+    input logic       [  NumThreads-1:0][BankIndexWidth-1:0] count,
+    input logic       [     Entries-1:0][       NumSrcs-1:0] src_valid,
+    input logic       [     Entries-1:0][       NumSrcs-1:0] ready_q,
+    input poison_t    [     Entries-1:0][       NumSrcs-1:0] poison_q,
+
+    // Power
+    input logic                                                           clock_enable,
+    input logic         [BundleWidth-1:0]                                 write_valid,
+    input logic         [    Entries-1:0][NumSrcs-1:0]                    compare_enable,
+    input logic         [    Entries-1:0][NumSrcs-1:0]                    operand_cancel,
+    input logic         [    Entries-1:0][NumSrcs-1:0][NumIssuePorts-1:0] catch_q,
+    input sched_entry_t [    Entries-1:0]                                 payload_q
 );
 
   // Longest wait of a ready entry under oldest-first select
@@ -55,6 +70,15 @@ module dsc_sched_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (grant[0] & grant[1]) == '0 && (grant[0] & grant[2]) == '0 && (grant[1] & grant[2]) == '0)
   else $error("one entry granted on two ports");
+
+  // The bus valid taken before the grant matches the selected uop
+  for (genvar port = 0; port < 3; port++) begin : g_wake
+    a_issue_wake :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issue_wake[port] == (issue_valid[port] && issue_class[port] == LatClassAlu
+        && issue[port].dst_tag.valid))
+    else $error("port %0d bus valid differs from its selected uop", port);
+  end
 
   a_write_free :
   assert property (@(posedge clk) disable iff (!rst_n) (written & valid_q) == '0)
@@ -81,6 +105,57 @@ module dsc_sched_bank_chk
       else $error("entry %0d source %0d is absent but not ready or poisoned", e, s);
     end
   end
+
+  // ===========================================================================
+  // Power
+  // ===========================================================================
+
+  for (genvar e = 0; e < Entries; e++) begin : g_compare
+    for (genvar s = 0; s < NumSrcs; s++) begin : g_src
+      a_compare_valid_entry :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          compare_enable[e][s] |-> valid_q[e] && src_valid[e][s])
+      else $error("comparator of empty entry %0d source %0d enabled", e, s);
+
+      // The poison register takes no wakeup, which relies on a waiting operand being clean
+      a_waiting_operand_clean :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          valid_q[e] && !ready_q[e][s] |-> poison_q[e][s] == '0 && catch_q[e][s] == '0)
+      else $error("waiting operand %0d source %0d holds poison", e, s);
+
+      a_compare_waiting_operand :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          compare_enable[e][s] |-> !ready_q[e][s] || operand_cancel[e][s])
+      else $error("comparator of ready operand %0d source %0d enabled", e, s);
+    end
+  end
+
+  a_idle_bank_gated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_q == '0 && write_valid == '0 |-> !clock_enable)
+  else $error("bank with no entry and no write has its clock enabled");
+
+  a_gated_bank_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !clock_enable |=> $stable(
+      valid_q
+  ) && $stable(
+      issued_q
+  ) && $stable(
+      own_valid_q
+  ) && $stable(
+      fill_q
+  ) && $stable(
+      older_q
+  ) && $stable(
+      ready_q
+  ) && $stable(
+      poison_q
+  ) && $stable(
+      payload_q
+  ) && $stable(
+      count
+  ))
+  else $error("flops of a gated bank changed");
 
   // ===========================================================================
   // Age order
@@ -133,33 +208,48 @@ module dsc_sched_bank_chk
         fill_q[e] |-> !(grant[0][e] || grant[1][e] || grant[2][e]))
     else $error("missed load in entry %0d selected before its fill", e);
 
-    // A cancelled uop is selected again within the bound once its operands are ready
-    logic        replayed_q;
-    int unsigned replay_wait_q;
-    logic        replay_waiting;
+    // Reissue window of a cancelled uop. Counted are the cycles since the last cancel in
+    // which the uop is a candidate of an undemoted thread and is not selected. In each such
+    // cycle an older entry of the bank is selected, and each older entry is selected at most
+    // once between cancels, so the count stays within the specification's reissue bound.
+    logic        cancelled_q;
+    logic        cancelled_now;
+    logic        reissue_eligible;
+    int unsigned reissue_wait_q;
+    int unsigned reissue_wait;
 
-    always_ff @(posedge clk) begin
-      if (!rst_n || written[e] || squash[e] || grant[0][e] || grant[1][e] || grant[2][e]) begin
-        replayed_q <= 1'b0;
-      end else if ((valid_q[e] && issued_q[e] && cancel_hit[e]) || replay_now[e]) begin
-        replayed_q <= 1'b1;
+    assign cancelled_now = (valid_q[e] && issued_q[e] && cancel_hit[e]) || replay_now[e];
+    assign reissue_eligible = (cancelled_q || cancelled_now) && candidate[e] && !demoted[e]
+        && !squash[e];
+
+    always_comb begin
+      reissue_wait = (cancel != '0) ? 0 : reissue_wait_q;
+      if (reissue_eligible && !(grant[0][e] || grant[1][e] || grant[2][e])) begin
+        reissue_wait = reissue_wait + 1;
       end
     end
 
-    assign replay_waiting = replayed_q && valid_q[e] && !issued_q[e] && all_ready[e]
-        && serial_ok[e] && !squash[e] && !demoted[e];
-
     always_ff @(posedge clk) begin
-      if (!rst_n || !replay_waiting || grant[0][e] || grant[1][e] || grant[2][e]) begin
-        replay_wait_q <= 0;
+      if (!rst_n || written[e] || squash[e] || grant[0][e] || grant[1][e] || grant[2][e]) begin
+        cancelled_q    <= 1'b0;
+        reissue_wait_q <= 0;
       end else begin
-        replay_wait_q <= replay_wait_q + 1;
+        cancelled_q    <= cancelled_q || cancelled_now;
+        reissue_wait_q <= (cancelled_q || cancelled_now) ? reissue_wait : 0;
       end
     end
 
     a_reissue_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) replay_wait_q < ReissueBound)
+    assert property (@(posedge clk) disable iff (!rst_n) reissue_wait <= ReissueBound)
     else $error("cancelled uop in entry %0d not reissued within %0d cycles", e, ReissueBound);
+
+    // A candidate always has a port whose result cycle is free, so only a missing load bit
+    // keeps it from requesting
+    a_candidate_requests :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        candidate[e] && (!is_load_bank || bit_ready == '1)
+        |-> request[0][e] || request[1][e] || request[2][e])
+    else $error("candidate entry %0d requests no port", e);
 
     // A ready entry is selected within the window while no thread is demoted
     int unsigned wait_q;
@@ -186,28 +276,41 @@ endmodule
 bind dsc_sched_bank dsc_sched_bank_chk #(
     .Entries(Entries)
 ) u_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .valid_q     (valid_q),
-    .issued_q    (issued_q),
-    .own_valid_q (own_valid_q),
-    .fill_q      (fill_q),
-    .cancel_hit  (cancel_hit),
-    .replay_now  (replay_now),
-    .demoted     (demoted),
-    .older_q     (older_q),
-    .request     (request),
-    .grant       (grant),
-    .written     (written),
-    .all_ready   (all_ready),
-    .serial_ok   (serial_ok),
-    .squash      (squash),
-    .poison_union(poison_union),
-    .cancel      (cancel),
-    .demote      (demote),
-    .entry_thread(entry_thread),
-    .count       (count),
-    .src_valid   (src_valid),
-    .ready_q     (ready_q),
-    .poison_q    (poison_q)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .valid_q       (valid_q),
+    .issued_q      (issued_q),
+    .own_valid_q   (own_valid_q),
+    .fill_q        (fill_q),
+    .cancel_hit    (cancel_hit),
+    .replay_now    (replay_now),
+    .candidate     (u_select.candidate),
+    .demoted       (demoted),
+    .older_q       (older_q),
+    .request       (request),
+    .grant         (grant),
+    .is_load_bank  (is_load_bank),
+    .bit_ready     (bit_ready),
+    .issue_valid   (issue_valid),
+    .issue_wake    (issue_wake),
+    .issue_class   (issue_class),
+    .issue         (issue),
+    .written       (written),
+    .all_ready     (all_ready),
+    .serial_ok     (serial_ok),
+    .squash        (squash),
+    .poison_union  (poison_union),
+    .cancel        (cancel),
+    .demote        (demote),
+    .entry_thread  (entry_thread),
+    .count         (count),
+    .src_valid     (src_valid),
+    .ready_q       (ready_q),
+    .poison_q      (poison_q),
+    .clock_enable  (bank_enable),
+    .write_valid   (write_valid),
+    .compare_enable(u_operand.compare_enable),
+    .operand_cancel(u_operand.operand_cancel),
+    .catch_q       (u_operand.catch_q),
+    .payload_q     (payload_q)
 );

@@ -258,7 +258,10 @@ bind dsc_sched dsc_sched_chk u_chk (
       g_bank[0].u_bank.cancel
     }),
     .bank_miss({
-      g_bank[3].u_bank.miss, g_bank[2].u_bank.miss, g_bank[1].u_bank.miss, g_bank[0].u_bank.miss
+      g_bank[3].u_bank.u_state.miss,
+      g_bank[2].u_bank.u_state.miss,
+      g_bank[1].u_bank.u_state.miss,
+      g_bank[0].u_bank.u_state.miss
     }),
     .bank_demote({
       g_bank[3].u_bank.demote,

@@ -10,6 +10,7 @@ module dsc_sched_port
 
     // Uop selected on this port this cycle
     input logic       select_valid,
+    input logic       select_wake,
     input lat_class_e select_class,
     input thread_t    select_thread,
     input age_t       select_age,
@@ -151,23 +152,22 @@ module dsc_sched_port
   // Bus
   // ===========================================================================
 
+  // A pending broadcast due now holds the port's bus cycle, so no single-cycle uop is
+  // selected with it. The tag and poison are therefore chosen by the pending slot's flop,
+  // and the select's late valid (select_wake) gates the bus alone.
   logic pend_live;
-  logic select_now;
 
   assign pend_live = pend_q[0].valid && !(|(pend_q[0].poison & cancel)) && !pend_squashed[0];
-  assign select_now = select_valid && select_class != LatClassLate && select_bcast == 0
-      && select_dst.valid;
 
   always_comb begin
-    bus_valid  = 1'b0;
-    bus_tag    = pend_q[0].tag;
-    bus_poison = pend_q[0].poison & ~clear;
-    if (select_now) begin
-      bus_valid  = 1'b1;
+    if (pend_q[0].valid) begin
+      bus_valid  = rst_n && pend_live;
+      bus_tag    = pend_q[0].tag;
+      bus_poison = pend_q[0].poison & ~clear;
+    end else begin
+      bus_valid  = select_wake;
       bus_tag    = select_dst.tag;
       bus_poison = select_poison;
-    end else if (pend_live) begin
-      bus_valid = rst_n;
     end
   end
 

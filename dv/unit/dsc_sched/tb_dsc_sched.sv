@@ -1496,6 +1496,61 @@ module tb_dsc_sched;
     m.late_spread = 5;
   endtask
 
+  // A cancelled uop waits behind older uops woken by a late wakeup and is selected again
+  // within the specification's reissue bound
+  localparam int SpecReissueBound = 23;
+  int reissue_checked;
+
+  task automatic case_reissue_bound();
+    int load_id;
+    int div_id;
+    int older_ids[10];
+    int use_id;
+    longint t;
+    longint cancel_at;
+    longint ready_at;
+    longint waited;
+    m.late_spread = 0;
+    load_id = m.rob_next;
+    m.forced_outcome[load_id] = 2;
+    m.plans[0].push_back(plan(FuLoad, 2, tref(110), tref(1), NoTag));
+    div_id = m.rob_next + 1;
+    m.plans[0].push_back(plan(FuDiv, 0, tref(111), tref(2), NoTag));
+    for (int k = 0; k < 10; k++) begin
+      older_ids[k] = m.rob_next + 2 + k;
+      m.plans[0].push_back(plan(FuAlu, 0, tref(112 + k), tref(111), NoTag));
+    end
+    use_id = m.rob_next + 12;
+    m.plans[0].push_back(plan(FuAlu, 0, tref(122), tref(110), NoTag));
+    repeat (40) step();
+    t = issue_at(load_id, 0);
+    if (t < 0 || issue_at(use_id, 0) < t + 3 || issue_at(use_id, 0) > t + 5) begin
+      m.fail($sformatf("reissue bound: use not selected in the load's shadow (load %0d use %0d)",
+                       t, issue_at(use_id, 0)));
+      return;
+    end
+    if (issues_of(use_id) != 2) begin
+      m.fail("reissue bound: cancelled use not selected again");
+      return;
+    end
+
+    // The conflict cancels at t+6, the load is selected again at once and broadcasts two
+    // cycles later, so the use is a candidate again from t+9
+    cancel_at = t + LoadOutcomeLat + 1;
+    ready_at  = issue_at(load_id, 1) + LatLoad;
+    waited    = issue_at(use_id, 1) - ready_at;
+    $display("reissue bound: cancel at %0d, ready at %0d, selected at %0d (%0d cycles behind older uops)",
+             cancel_at, ready_at, issue_at(use_id, 1), waited);
+    if (issue_at(load_id, 1) != cancel_at) m.fail("reissue bound: load not selected at its cancel");
+    if (waited <= 0) m.fail("reissue bound: no older uop competed with the reissue");
+    if (waited > SpecReissueBound) m.fail("reissue bound: reissue later than the bound");
+    for (int k = 0; k < 10; k++) begin
+      if (issues_of(older_ids[k]) != 1) m.fail("reissue bound: an older uop was not issued once");
+    end
+    reissue_checked++;
+    m.late_spread = 5;
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1560,6 +1615,9 @@ module tb_dsc_sched;
     drain(200);
     case_cancelled_load();
     drain(200);
+    case_reissue_bound();
+    drain(200);
+    if (reissue_checked == 0) m.fail("reissue bound case did not run");
 
     // Pointer chasing with misses and conflicts
     m.random_on = 1'b1;

@@ -10,6 +10,10 @@ dsc_sched_sources := \
 	$(sort $(wildcard rtl/if/dsc_*_if.sv)) \
 	rtl/lib/dsc_clock_gate.sv \
 	rtl/sched/dsc_sched_port.sv \
+	rtl/sched/dsc_sched_slot.sv \
+	rtl/sched/dsc_sched_operand.sv \
+	rtl/sched/dsc_sched_state.sv \
+	rtl/sched/dsc_sched_select.sv \
 	rtl/sched/dsc_sched_bank.sv \
 	rtl/sched/dsc_sched.sv \
 	rtl/sched/dsc_sched_bank_chk.sv \
