@@ -720,8 +720,8 @@ Offset    Name             Access  Reset        Meaning
 0x030     RegReplayThr     RW      16           Replay throttle threshold
 0x034     RegReplayWin     RW      1024         Replay throttle window in cycles
 0x038     RegDecodeHyst    RW      4            Hits before the decode enable falls
-0x100     Counters 0       RO      0            Thread 0 counters, 0x100 to 0x16F
-0x200     Counters 1       RO      0            Thread 1 counters, 0x200 to 0x26F
+0x100     Counters 0       RO      0            Thread 0 counters, 0x100 to 0x17F
+0x200     Counters 1       RO      0            Thread 1 counters, 0x200 to 0x27F
 ========  ===============  ======  ===========  ===================================
 
 Every other offset is outside the map.
@@ -764,8 +764,10 @@ more than 18 entries of a bank, so a scheduler cap above 72 has the effect of 72
 4.3 Event Counters
 ==================
 
-Each thread has 14 counters of 64 bits. Counter k of thread t has its low word
+Each thread has 16 counters of 64 bits. Counter k of thread t has its low word
 at ``0x100 + 0x100*t + 8*k`` and its high word at the low word's offset plus 4.
+Counters 14 and 15 count events of the whole engine in thread 0's block, and
+thread 1's copies read zero.
 A counter wraps at 2^64. Reading a low word returns bits 31:0 and latches bits
 63:32 of the same value in one latch shared by all counters. Reading any high
 word returns that latch, so software reads a low word and then the high word of
@@ -801,6 +803,11 @@ k   Name                  Thr. 0   Thr. 1   Counts, per cycle for its thread
                                             port included
 12  CntDecodeActive       0x160    0x260    1 while the thread's decode enable is high
 13  CntCommits            0x168    0x268    Uops committed
+14  CntBankGated          0x170    0x270    Scheduler banks with their clock enable low,
+                                            0 to 4, engine-wide
+15  CntTcEnables          0x178    0x278    Trace-cache ways with their line macros
+                                            enabled, 0 to 4, engine-wide (always 0 in
+                                            lite)
 ==  ====================  =======  =======  ============================================
 
 A repair whose first correct-path bundle enters R1 in cycle 2 adds 2 to

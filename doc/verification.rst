@@ -65,15 +65,18 @@ dsc_ckpt         Capture, coverage, exits resolving out of order, freeing
 dsc_disp         Steering, ROB rows, ready table with poison, dispatch
                  meeting a broadcast, LSQ credits
 dsc_sched        Back-to-back ALU issue, mixed latencies on one port,
-                 oldest-first select, squash by age, gated idle banks
+                 oldest-first select, squash by age, gated idle banks, a
+                 cancelled uop reissued behind older uops within the
+                 reissue bound
 dsc_replay       Poison bit allocation and clear, resolution filter, replay
                  counting and demotion
 dsc_rob          Traps at every position of a commit group, release bypass,
                  serializing flush, partial flush at repair, walks, full ROB with
                  partial rows, alternation, rst_n in mid-traffic
 dsc_pm           Reset value and access of every register, counters and the
-                 high-word latch, caps below occupancy, presetn alone and
-                 rst_n alone with an access in the first cycle after each
+                 high-word latch, engine-wide counters in thread 0's block,
+                 caps below occupancy, presetn alone and rst_n alone with an
+                 access in the first cycle after each
 rename_tb        Rename, free lists and checkpoints through the rename block
                  against an independent serial-rename model
 sched_tb         Scheduler with replay against an independent cycle model

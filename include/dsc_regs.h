@@ -8,7 +8,7 @@
 
 /* Sizes */
 #define DSC_NUM_THREADS         2u
-#define DSC_NUM_COUNTERS        14u
+#define DSC_NUM_COUNTERS        16u
 
 /* Register offsets */
 #define DSC_REG_ID              0x000u
@@ -81,6 +81,10 @@
 #define DSC_CNT_WALK_CYCLES     11u
 #define DSC_CNT_DECODE_ACTIVE   12u
 #define DSC_CNT_COMMITS         13u
+
+/* Engine-wide counters, counted in thread 0's block; thread 1's copies read 0 */
+#define DSC_CNT_BANK_GATED      14u
+#define DSC_CNT_TC_ENABLES      15u
 
 /* Wakeup operand comparators counted by DSC_CNT_COMPARATORS, both threads */
 #define DSC_NUM_COMPARATORS     288u

@@ -480,7 +480,7 @@ void Neighborhood::report_counters() {
   static const char *const names[] = {"cycles",       "uops renamed", "trace uops renamed", "trace lookups",
                                       "trace hits",   "map reads",    "comparators enabled", "replays",
                                       "repairs",      "repair cycles", "walks",             "walk cycles",
-                                      "decode active", "commits"};
+                                      "decode active", "commits",     "bank cycles gated", "trace way enables"};
   for (unsigned k = 0; k < DSC_NUM_COUNTERS; k++) {
     std::printf("  %-34s %10" PRIu64 " %10" PRIu64 "\n", names[k], counters_[0][k], counters_[1][k]);
   }

@@ -17,6 +17,7 @@
 #include <unordered_map>
 #include <vector>
 
+#include "dsc_regs.h"
 #include "engine_ports.h"
 #include "rv_exec.h"
 #include "rv_iss.h"
@@ -409,7 +410,7 @@ class Neighborhood {
   std::string stop_reason_;
 
   // counters and measured figures
-  std::array<std::array<uint64_t, 14>, NumThreads> counters_{};
+  std::array<std::array<uint64_t, DSC_NUM_COUNTERS>, NumThreads> counters_{};
   uint64_t simultaneous_repairs_ = 0;
   uint64_t single_repairs_ = 0;
   uint64_t measure_start_ = 0;

@@ -389,6 +389,8 @@ module dsc_tc
         .wdata(fill_header),
         .rdata(read_header[w])
     );
+
+    assign event_if.way_enable[w] = ram_ce;
   end
 
   // ===========================================================================

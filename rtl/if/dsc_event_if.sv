@@ -28,10 +28,14 @@ interface dsc_event_if;
   // Commit
   logic [NumThreads-1:0][2:0]      commits;
 
+  // Scheduler banks with their clock gated, and trace-cache ways with their macros enabled
+  logic [NumBanks-1:0]             bank_gated;
+  logic [TcWays-1:0]               way_enable;
+
   modport tsel(output renamed, output trace_renamed);
   modport rat(output map_reads);
-  modport tc(output lookup, output hit);
-  modport sched(output comparators);
+  modport tc(output lookup, output hit, output way_enable);
+  modport sched(output comparators, output bank_gated);
   modport replay(output replays);
   modport ckpt(output repair, output walk, output walk_busy);
   modport rob(output commits);
@@ -47,6 +51,8 @@ interface dsc_event_if;
       input repair,
       input walk,
       input walk_busy,
-      input commits
+      input commits,
+      input bank_gated,
+      input way_enable
   );
 endinterface

@@ -525,7 +525,7 @@ package dsc_pkg;
   localparam int ReplayWinReset  = 1024;
   localparam int DecodeHystReset = 4;
 
-  // Event counters, one 64-bit pair of words each, per thread
+  // Event counters of 64 bits, per thread, or engine-wide in thread 0's block
   typedef enum logic [3:0] {
     CntCycles       = 4'd0,
     CntRenamed      = 4'd1,
@@ -540,10 +540,12 @@ package dsc_pkg;
     CntWalks        = 4'd10,
     CntWalkCycles   = 4'd11,
     CntDecodeActive = 4'd12,
-    CntCommits      = 4'd13
+    CntCommits      = 4'd13,
+    CntBankGated    = 4'd14,
+    CntTcEnables    = 4'd15
   } counter_e;
 
-  localparam int NumCounters     = 14;
+  localparam int NumCounters     = 16;
 
   // ===========================================================================
   // Helpers

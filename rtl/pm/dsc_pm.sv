@@ -169,6 +169,8 @@ module dsc_pm
   logic [NumThreads-1:0]      decode_active_q;
   logic [NumThreads-1:0]      running_q;
   logic [NumThreads-1:0]      repair_open_q;
+  logic [  NumBanks-1:0]      bank_gated_q;
+  logic [    TcWays-1:0]      way_enable_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -185,6 +187,8 @@ module dsc_pm
       commits_q       <= '0;
       decode_active_q <= '0;
       running_q       <= '0;
+      bank_gated_q    <= '0;
+      way_enable_q    <= '0;
     end else begin
       renamed_q       <= events.renamed;
       trace_renamed_q <= events.trace_renamed;
@@ -199,6 +203,8 @@ module dsc_pm
       commits_q       <= events.commits;
       decode_active_q <= dec_enable;
       running_q       <= thread_en_q;
+      bank_gated_q    <= events.bank_gated;
+      way_enable_q    <= Lite ? '0 : events.way_enable;
     end
   end
 
@@ -245,6 +251,10 @@ module dsc_pm
       increment[t][CntDecodeActive] = 10'(decode_active_q[t]);
       increment[t][CntCommits]      = 10'(commits_q[t]);
     end
+
+    // Engine-wide counts go to thread 0's block, and thread 1's copies stay zero
+    increment[0][CntBankGated] = 10'($countones(bank_gated_q));
+    increment[0][CntTcEnables] = 10'($countones(way_enable_q));
   end
 
   // Each counter adds into its low word and carries into the high word one

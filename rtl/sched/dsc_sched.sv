@@ -51,6 +51,7 @@ module dsc_sched
   lat_class_e [NumIssuePorts-1:0]                              port_class;
 
   logic       [     NumBanks-1:0][   NumThreads-1:0][1:0][6:0] waiting;
+  logic       [     NumBanks-1:0]                              bank_enable;
 
   logic       [ NumWakeBuses-1:0]                              bus_valid;
   ptag_t      [ NumWakeBuses-1:0]                              bus_tag;
@@ -106,6 +107,7 @@ module dsc_sched
         .issue_wake   (issue_wake),
         .issue        (issue),
         .issue_class  (issue_class),
+        .clock_enable (bank_enable[bank]),
         .count        (sched_if.count[bank]),
         .waiting      (waiting[bank])
     );
@@ -229,6 +231,8 @@ module dsc_sched
       end
     end
   end
+
+  assign event_if.bank_gated = ~bank_enable;
 
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin

@@ -48,6 +48,9 @@ module dsc_sched_bank
     output issue_t     [BankPorts-1:0] issue,
     output lat_class_e [BankPorts-1:0] issue_class,
 
+    // Clock enable of the bank's flops
+    output logic clock_enable,
+
     // Occupancy and waiting operands
     output logic [NumThreads-1:0][BankIndexWidth-1:0]      count,
     output logic [NumThreads-1:0][               1:0][6:0] waiting
@@ -87,6 +90,8 @@ module dsc_sched_bank
   logic               bank_clk;
 
   assign bank_enable  = !rst_n || (|valid_q) || (|write_valid);
+
+  assign clock_enable = bank_enable;
 
   dsc_clock_gate u_gate (
       .clk        (clk),

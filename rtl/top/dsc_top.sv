@@ -195,6 +195,7 @@ module dsc_top
   assign fill_link.line      = '0;
   assign event_link.lookup   = '0;
   assign event_link.hit      = '0;
+  assign event_link.way_enable = '0;
   assign lookup_seen         = 1'b0;
 `endif
 

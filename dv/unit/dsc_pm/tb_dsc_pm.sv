@@ -83,23 +83,27 @@ module tb_dsc_pm;
   logic            [ 1:0] thread_en;
   logic                   policy_rr;
   logic                   freeze;
-  logic            [ 5:0] rob_cap     [NumThreads];
-  logic            [ 6:0] sched_cap   [NumThreads];
+  logic            [ 5:0] rob_cap      [NumThreads];
+  logic            [ 6:0] sched_cap    [NumThreads];
   logic            [15:0] replay_thr;
   logic            [15:0] replay_win;
   logic            [ 7:0] decode_hyst;
 
-  longint unsigned        counters    [NumThreads] [NumCounters];
-  event_t                 events_q    [NumThreads];
-  bit                     repair_open [NumThreads];
-  bit                     decode      [NumThreads];
-  int                     hits        [NumThreads];
-  logic            [31:0] latch_high;
-  bit                     treq_q;
+  longint unsigned        counters     [NumThreads] [NumCounters];
+  event_t                 events_q     [NumThreads];
+  logic            [ 3:0] gated_q;
+  logic            [ 3:0] ways_q;
+  longint                 engine_reads;
+  localparam int EngineCounters[2] = '{CntBankGated, CntTcEnables};
+  bit            repair_open[NumThreads];
+  bit            decode     [NumThreads];
+  int            hits       [NumThreads];
+  logic   [31:0] latch_high;
+  bit            treq_q;
 
-  longint                 cyc = 0;
-  int                     errors = 0;
-  string                  test_name;
+  longint        cyc = 0;
+  int            errors = 0;
+  string         test_name;
 
   task automatic fail(string what);
     errors++;
@@ -127,7 +131,9 @@ module tb_dsc_pm;
       decode[t] = 1'b1;
       hits[t] = 0;
     end
-    treq_q = 1'b0;
+    treq_q  = 1'b0;
+    gated_q = '0;
+    ways_q  = '0;
   endfunction
 
   // Address decode, written from the register map
@@ -314,6 +320,10 @@ module tb_dsc_pm;
           counters[t][CntCommits] += events_q[t].commits;
         end
       end
+      if (!freeze) begin
+        counters[0][CntBankGated] += $countones(gated_q);
+        counters[0][CntTcEnables] += $countones(ways_q);
+      end
       if (write_now) model_write(write_addr, write_data);
       if (clear) foreach (counters[t, k]) counters[t][k] = 0;
     end
@@ -350,6 +360,22 @@ module tb_dsc_pm;
       event_bus.walk[t] = drive[t].walk;
       event_bus.walk_busy[t] = drive[t].walk_busy;
       event_bus.commits[t] = drive[t].commits;
+    end
+
+    // Engine-wide events: gated scheduler banks and enabled trace-cache ways
+    begin
+      logic [3:0] gated_now;
+      logic [3:0] ways_now;
+      gated_now = '0;
+      ways_now  = '0;
+      if (rst_n && $urandom_range(99) < knob_events) begin
+        gated_now = 4'($urandom);
+        ways_now  = 4'($urandom);
+      end
+      event_bus.bank_gated = gated_now;
+      event_bus.way_enable = ways_now;
+      gated_q = rst_n ? gated_now : '0;
+      ways_q = rst_n ? ways_now : '0;
     end
 
     // Decode enable from this cycle's lookups
@@ -510,6 +536,27 @@ module tb_dsc_pm;
     apb_idle();
   endtask
 
+  // Gated banks and trace-cache way enables count in thread 0's block alone
+  task automatic test_engine_counters();
+    test_name = "engine counters";
+    knob_events = 80;
+    engine_reads = 0;
+    write(12'h014, 32'h1);
+    wait_cycles(50);
+    for (int n = 0; n < 20; n++) begin
+      foreach (EngineCounters[i]) begin
+        for (int t = 0; t < NumThreads; t++) begin
+          read(12'(12'h100 * (t + 1) + 8 * EngineCounters[i]));
+          read(12'(12'h100 * (t + 1) + 8 * EngineCounters[i] + 4));
+        end
+        if (counters[0][EngineCounters[i]] != 0) engine_reads++;
+      end
+      wait_cycles($urandom_range(10));
+    end
+    apb_idle();
+    if (engine_reads == 0) fail("engine counters never counted");
+  endtask
+
   // The high word only moves after 2**32 events, so the counter is preset
   task automatic test_latch();
     test_name   = "high word latch";
@@ -621,6 +668,7 @@ module tb_dsc_pm;
     test_reset_values();
     test_access();
     test_counters();
+    test_engine_counters();
     test_latch();
     test_decode();
     test_preset();
