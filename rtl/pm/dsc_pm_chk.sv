@@ -77,6 +77,14 @@ module dsc_pm_chk
   a_cleared :
   assert property (disable iff (!presetn) clear_counters |=> count == '0);
 
+  // Engine-wide counters live in thread 0's block alone
+  a_engine_counters_once :
+  assert property (disable iff (!presetn)
+      count[1][CntBankGated] == '0 && count[1][CntTcEnables] == '0);
+
+  a_lite_no_way_enables :
+  assert property (disable iff (!presetn) Lite |-> count[0][CntTcEnables] == '0);
+
   // ===========================================================================
   // Power enables
   // ===========================================================================
