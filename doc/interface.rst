@@ -775,10 +775,10 @@ the same counter. The latch resets to zero on presetn.
 
 Counters count while rst_n is high and ``FREEZE`` is low, and hold while rst_n
 is low. An event is counted one cycle after it is presented, so a read returns
-it from the second cycle after the event. ``CntComparators`` lags one cycle
-more, because the scheduler reports its count one cycle late. ``CLEAR`` sets
-every counter of both threads to zero and wins over a count in the same cycle.
-The counters are given in the following table.
+it from the second cycle after the event. ``CntComparators`` and
+``CntBankGated`` lag one cycle more, because the scheduler reports them one
+cycle late. ``CLEAR`` sets every counter of both threads to zero and wins over
+a count in the same cycle. The counters are given in the following table.
 
 ==  ====================  =======  =======  ============================================
 k   Name                  Thr. 0   Thr. 1   Counts, per cycle for its thread

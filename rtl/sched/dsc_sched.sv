@@ -232,7 +232,19 @@ module dsc_sched
     end
   end
 
-  assign event_if.bank_gated = ~bank_enable;
+  // The bank enables depend on this cycle's dispatch, so the event is registered here
+  // to keep the dispatch inputs off the event outputs
+  logic [NumBanks-1:0] bank_gated_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_gated_q <= '0;
+    end else begin
+      bank_gated_q <= ~bank_enable;
+    end
+  end
+
+  assign event_if.bank_gated = bank_gated_q;
 
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
