@@ -82,8 +82,10 @@ module dsc_pm_chk
   assert property (disable iff (!presetn)
       count[1][CntBankGated] == '0 && count[1][CntTcEnables] == '0);
 
-  a_lite_no_way_enables :
-  assert property (disable iff (!presetn) Lite |-> count[0][CntTcEnables] == '0);
+  if (Lite) begin : g_lite
+    a_lite_no_way_enables :
+    assert property (disable iff (!presetn) count[0][CntTcEnables] == '0);
+  end
 
   // ===========================================================================
   // Power enables
