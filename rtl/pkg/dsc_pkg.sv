@@ -100,7 +100,7 @@ package dsc_pkg;
   localparam int ReserveDepth    = 8;
 
   // A cancelled uop is selected again within this many cycles of its operands being ready
-  localparam int ReissueBound    = 2 * (BankEntries - 1) + LatFpu;
+  localparam int ReissueBound    = BankEntries - 1;
 
   // Load-store queue credits per thread
   localparam int LoadCredits     = 24;
@@ -473,6 +473,24 @@ package dsc_pkg;
   localparam int CompLatLoad     = LoadOutcomeLat + 1;
   localparam int CompLatFpu      = LatFpu;
 
+  // Entry of a scheduler bank, held from dispatch to release
+  localparam int BankPorts       = 3;
+
+  typedef struct packed {
+    thread_t                  thread;
+    rob_id_t                  rob_id;
+    age_t                     age;
+    uop_t                     uop;
+    fetch_id_t                fetch_id;
+    ptag_ref_t [NumSrcs-1:0]  src_tag;
+    ptag_ref_t                dst_tag;
+    ckpt_ref_t                ckpt;
+    logic [BankPorts-1:0]     port_ok;
+    logic [NumLatClasses-1:0] lat_onehot;
+    lat_class_e               lat;
+    logic                     serial;
+  } sched_entry_t;
+
   // ===========================================================================
   // APB registers
   // ===========================================================================
@@ -507,7 +525,7 @@ package dsc_pkg;
   localparam int ReplayWinReset  = 1024;
   localparam int DecodeHystReset = 4;
 
-  // Event counters, one 64-bit pair of words each, per thread
+  // Event counters of 64 bits, per thread, or engine-wide in thread 0's block
   typedef enum logic [3:0] {
     CntCycles       = 4'd0,
     CntRenamed      = 4'd1,
@@ -522,10 +540,12 @@ package dsc_pkg;
     CntWalks        = 4'd10,
     CntWalkCycles   = 4'd11,
     CntDecodeActive = 4'd12,
-    CntCommits      = 4'd13
+    CntCommits      = 4'd13,
+    CntBankGated    = 4'd14,
+    CntTcEnables    = 4'd15
   } counter_e;
 
-  localparam int NumCounters     = 14;
+  localparam int NumCounters     = 16;
 
   // ===========================================================================
   // Helpers
