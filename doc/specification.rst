@@ -581,7 +581,9 @@ Cycle  Action
        low, ``flush_age`` b+1 and ``flush_pc`` the target, and the thread's
        uops after the branch are squashed in every unit. Completions and
        resolutions of squashed uops are ignored, and an exception recorded for
-       a squashed uop is dropped.
+       a squashed uop is dropped. The rename hold falls, because the partial
+       flush squashes R1 to R3, and thread select can pick the thread's first
+       correct-path bundle, the line answering the request of cycle 0.
 2      The ROB returns the rows after the branch's row to the shared pool
        (section 8.1). R1 accepts the thread's next bundle.
 =====  =========================================================================

@@ -79,8 +79,7 @@ module dsc_tsel
     dsc_tsel_queue u_queue (
         .clk              (clk),
         .rst_n            (rst_n),
-        .clear            (clear[t]),
-        .line_drop        (line_drop[t]),
+        .clear            (line_drop[t]),
         .line_valid       (line_for[t]),
         .line             (line_if.line),
         .line_fetch_id    (line_if.fetch_id),
@@ -142,8 +141,10 @@ module dsc_tsel
   thread_t                       last_pick;
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_eligible
+    // The partial flush of a repair's cycle 1 finds the queue empty and squashes
+    // only R1 to R3, so the first correct-path bundle can be picked for R1 in cycle 2
     assign eligible[t] = rst_n && ctrl_if.thread_en[t] && cand_valid[t] && fits[t]
-        && !rename_hold[t] && !clear[t];
+        && !rename_hold[t] && !line_drop[t];
     assign favored[t] = eligible[t] && (priority_window[t] != '0);
     assign take[t] = select_valid && (pick == thread_t'(t));
   end
@@ -173,7 +174,7 @@ module dsc_tsel
         last_pick <= pick;
       end
       for (int t = 0; t < NumThreads; t++) begin
-        if (flush_if.valid[t] || take[t]) begin
+        if ((flush_if.valid[t] && flush_if.all[t]) || take[t]) begin
           priority_window[t] <= '0;
         end else begin
           priority_window[t] <= {priority_window[t][0], redirect[t]};

@@ -110,7 +110,7 @@ bind dsc_tsel dsc_tsel_chk u_dsc_tsel_chk (
     .favored     (favored),
     .rename_hold (rename_hold),
     .thread_en   (ctrl_if.thread_en),
-    .clear       (clear),
+    .clear       (line_drop),
     .fits        (fits),
     .policy_rr   (ctrl_if.policy_rr),
     .line_for    (line_for),

@@ -8,11 +8,9 @@ module dsc_tsel_queue
     input logic clk,
     input logic rst_n,
 
-    // Queue cleared by a flush or a mispredict of the thread
+    // Queue cleared by a mispredict or a full flush of the thread. A partial
+    // flush finds it already empty and keeps the line arriving with it.
     input logic clear,
-
-    // Arriving line dropped by a mispredict or a full flush of the thread
-    input logic line_drop,
 
     // Trace line from F2, already filtered for this thread
     input logic      line_valid,
@@ -205,7 +203,7 @@ module dsc_tsel_queue
   logic                      line_in;
 
   assign tail              = add_idx(head, count);
-  assign line_in           = line_valid && (int'(count) < Entries) && !line_drop;
+  assign line_in           = line_valid && (int'(count) < Entries) && !clear;
   assign lines_free        = 2'(Entries - int'(count));
 
   assign incoming.trace    = 1'b1;
@@ -428,11 +426,8 @@ module dsc_tsel_queue
       if (line_in) begin
         parity <= !parity;
       end
-      // The line answering a request taken in a repair's resolution cycle arrives with
-      // the partial flush and is kept as the first correct-path line.
       if (clear) begin
-        head      <= tail;
-        count     <= {{EntryWidth{1'b0}}, line_in};
+        count     <= '0;
         used_head <= '0;
       end else begin
         count <= count + {{EntryWidth{1'b0}}, line_in || group_in} - {{(EntryWidth - 1) {1'b0}}, pops};

@@ -257,7 +257,9 @@ module dsc_ckpt
 
     assign walk_owner = walk_active_q && walk_thread_q == thread_t'(t);
     assign walk.pause[t] = walk_wait_q[t] || walk_owner;
-    assign hold[t] = repair_start[t] || repair_q[t] || walk_request[t] || walk.pause[t];
+    // The partial flush squashes R1 to R3 in repair cycle 1, so the hold leaves
+    // that cycle free for thread select to pick the thread's next bundle
+    assign hold[t] = repair_start[t] || walk_request[t] || walk.pause[t];
 
     always_ff @(posedge clk) begin
       if (!rst_n || full_flush) begin

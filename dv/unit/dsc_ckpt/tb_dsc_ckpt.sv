@@ -656,7 +656,8 @@ module tb_dsc_ckpt;
       end
       kill[th]  = repair_start[th] || walk_request[th] || flush_thread[th];
       pause[th] = walk_waiting[th] || (port_active && port_thread == th);
-      hold[th]  = repair_start[th] || repair_second[th] || walk_request[th] || pause[th];
+      // Repair cycle 1 needs no hold, because its partial flush squashes R1 to R3
+      hold[th]  = repair_start[th] || walk_request[th] || pause[th];
       if (ckpt.hold[th] != hold[th]) begin
         fail($sformatf(
              "cycle %0d thread %0d: hold %0d, model %0d", cycle, th, ckpt.hold[th], hold[th]));
@@ -685,7 +686,7 @@ module tb_dsc_ckpt;
     end
 
     t = bundle_thread;
-    if (bundle.valid && !flush_thread[t] && !hold[t]) begin
+    if (bundle.valid && !flush_thread[t] && !partial_now[t] && !hold[t]) begin
       int starts;
       int below  [2];
       starts = 0;

@@ -124,6 +124,7 @@ module tb_dsc_tsel;
   // Statistics
   int n_short;
   int n_bundles, n_uops, n_cross, n_livein_stop, n_prio, n_bypass, n_decode;
+  int n_flush_pick;
   int n_uops_thread[NumThreads];
 
   function automatic bundle_lane_t trace_lane(item_t it, int s);
@@ -280,7 +281,7 @@ module tb_dsc_tsel;
       for (int s = 0; s < 4; s++) m_flight[s].valid = 0;
       if (dec_ready != '0) fail("decode ready during reset");
     end else if (check_en) begin
-      bit [1:0] clear, redirect, line_in, group_in, has, eligible, favored;
+      bit [1:0] clear, drop, redirect, line_in, group_in, has, eligible, favored;
       item_t list[NumThreads][$];
       bundle_lane_t cand[NumThreads][BundleWidth];
       int cand_n[NumThreads], from_first[NumThreads];
@@ -312,12 +313,14 @@ module tb_dsc_tsel;
         redirect[t] = resolve_if.valid[t] && resolve_if.res[t].mispredict &&
                       !(flush_if.valid[t] && (flush_if.all[t] || !age_younger(flush_if.age[t], resolve_if.res[t].age)));
         clear[t] = flush_if.valid[t] || redirect[t];
+        drop[t] = redirect[t] || (flush_if.valid[t] && flush_if.all[t]);
+        if (flush_if.valid[t] && !flush_if.all[t] && mq[t].size() != 0) fail("queue not empty at a partial flush");
         lf = line_if.valid && line_if.thread == t;
         if (int'(line_if.lines_free[t]) != Entries - mq[t].size()) fail($sformatf("lines free[%0d] %0d want %0d", t, line_if.lines_free[t], Entries - mq[t].size()));
         if (dec_ready[t] !== (!clear[t] && (Entries - mq[t].size()) > int'(lf)))
           fail($sformatf("dec_ready[%0d]", t));
         // A partial flush keeps the line answering the resolution cycle's request
-        line_in[t] = lf && !redirect[t] && !(flush_if.valid[t] && flush_if.all[t]);
+        line_in[t] = lf && !drop[t];
         if (line_in[t] && mq[t].size() >= Entries) fail("line sent into a full queue");
         group_in[t] = (dec_valid != 0) && dec_thread == t && dec_ready[t];
         if (line_if.block_done[t] !== (group_in[t] && ((dec_valid & dec_block_end) != 0)))
@@ -368,7 +371,7 @@ module tb_dsc_tsel;
           for (int k = 0; k < cand_n[t]; k++) add_need(need[t], cand[t][k]);
         end
         eligible[t] = ctrl_if.thread_en[t] && has[t] && cand_n[t] > 0 && fits(t, need[t]) &&
-                      !rename_hold[t] && !clear[t];
+                      !rename_hold[t] && !drop[t];
         favored[t] = eligible[t] && m_window[t] != 0;
       end
 
@@ -426,9 +429,8 @@ module tb_dsc_tsel;
       end
       for (int t = 0; t < NumThreads; t++) begin
         if (line_in[t]) m_parity[t] = !m_parity[t];
-        if (clear[t]) begin
+        if (drop[t]) begin
           mq[t].delete();
-          if (line_in[t]) mq[t].push_back(list[t][list[t].size()-1]);
         end else begin
           mq[t] = list[t];
           if (group_in[t]) begin
@@ -448,7 +450,8 @@ module tb_dsc_tsel;
             mq[t].push_back(g);
           end
         end
-        if (flush_if.valid[t] || (sel && pick == t)) m_window[t] = 0;
+        if ((flush_if.valid[t] && flush_if.all[t]) || (sel && pick == t)) m_window[t] = 0;
+        if (sel && pick == t && flush_if.valid[t] && !flush_if.all[t]) n_flush_pick++;
         else m_window[t] = {m_window[t][0], redirect[t]};
       end
     end
@@ -573,15 +576,21 @@ module tb_dsc_tsel;
 
   // One cycle of stimulus, set at the falling edge
   bit group_hold;
+  bit [1:0] stim_cut;
+  age_t stim_cut_age[NumThreads];
 
   task automatic drive_cycle();
     bit [1:0] redirect, ok;
     @(negedge clk);
 
     // Events of this cycle
-    flush_if.valid = {$urandom_range(0, 999) < flush_rate, $urandom_range(0, 999) < flush_rate};
-    flush_if.all = {$urandom_range(0, 1) == 1, $urandom_range(0, 1) == 1};
-    flush_if.age = {age_t'($urandom), age_t'($urandom)};
+    // A partial flush follows an accepted mispredict by one cycle, as the
+    // reorder buffer shows it
+    for (int t = 0; t < NumThreads; t++) begin
+      flush_if.valid[t] = stim_cut[t] || $urandom_range(0, 999) < flush_rate;
+      flush_if.all[t] = !stim_cut[t] || $urandom_range(0, 3) == 0;
+      flush_if.age[t] = stim_cut[t] ? stim_cut_age[t] : age_t'($urandom);
+    end
     resolve_if.res[0].age = age_t'($urandom);
     resolve_if.res[1].age = age_t'($urandom);
     resolve_if.valid = {$urandom_range(0, 999) < resolve_rate, $urandom_range(0, 999) < resolve_rate};
@@ -606,8 +615,12 @@ module tb_dsc_tsel;
     end
 
     // F1: a request is taken under the rule of the trace cache
-    for (int t = 0; t < NumThreads; t++)
-      redirect[t] = resolve_if.valid[t] && resolve_if.res[t].mispredict;
+    for (int t = 0; t < NumThreads; t++) begin
+      redirect[t] = resolve_if.valid[t] && resolve_if.res[t].mispredict &&
+                    !(flush_if.valid[t] && (flush_if.all[t] || !age_younger(flush_if.age[t], resolve_if.res[t].age)));
+      stim_cut[t] = redirect[t];
+      stim_cut_age[t] = resolve_if.res[t].age + age_t'(1);
+    end
     #1;
     for (int t = 0; t < NumThreads; t++) begin
       bit f2_line;
@@ -737,17 +750,21 @@ module tb_dsc_tsel;
     drain();
   endtask
 
-  // A repairing thread's first line bypasses an empty queue and wins R1
+  // A repairing thread's first line bypasses an empty queue and wins R1, picked
+  // in the cycle of the partial flush so that it enters R1 in repair cycle 2
   task automatic case_repair_priority();
     int prio;
+    int flush_picks;
     trace_mode = 2'b11;
     line_len_min = 4;
     line_len_max = 16;
     resolve_rate = 30;
     prio = n_prio;
+    flush_picks = n_flush_pick;
     run(2000);
     resolve_rate = 0;
     if (n_prio == prio) fail("repair priority never applied");
+    if (n_flush_pick == flush_picks) fail("no thread picked in the cycle of its partial flush");
     drain();
   endtask
 

@@ -1203,9 +1203,10 @@ module tb_rename;
       if (walk_cycle[t] < 0 && walk.pause[t] === 1'b1 && cycle > 4)
         fail("walk", $sformatf("thread %0d commit paused with no walk", t));
 
-      // Hold in cycle 1 of a repair, and R1 open again in cycle 2
-      if (cycle == repair_cycle[t] + 1 && hold[t] !== 1'b1)
-        fail("repair", $sformatf("thread %0d rename not held in cycle 1 of its repair", t));
+      // No hold in cycle 1 of a repair, whose partial flush squashes R1 to R3, so
+      // that thread select can pick the thread for R1 in cycle 2
+      if (cycle == repair_cycle[t] + 1 && walk_cycle[t] < 0 && hold[t] !== 1'b0)
+        fail("repair", $sformatf("thread %0d rename held in cycle 1 of its repair", t));
       if (cycle == repair_cycle[t] + 2 && hold[t] !== 1'b0)
         fail("repair", $sformatf("thread %0d rename still held in cycle 2 of its repair", t));
       if (cycle > repair_cycle[t] + 2 && cycle > 4 && walk_cycle[t] < 0 && hold[t] !== 1'b0)
