@@ -204,6 +204,8 @@ module dsc_pm
 
   // A repair stays open from its event until the thread's next bundle is
   // renamed; a bundle in the event cycle itself is older and does not close it.
+  // The event is seen here two cycles after the resolution, so it counts 2 for
+  // the resolution cycle and repair cycle 1.
   logic [NumThreads-1:0] repair_pending;
 
   always_comb begin
@@ -239,7 +241,7 @@ module dsc_pm
       increment[t][CntComparators]  = 10'(comparators_q[t]);
       increment[t][CntReplays]      = 10'(replays_q[t]);
       increment[t][CntRepairs]      = 10'(repair_q[t]);
-      increment[t][CntRepairCycles] = 10'(repair_pending[t]);
+      increment[t][CntRepairCycles] = repair_q[t] ? 10'd2 : 10'(repair_pending[t]);
       increment[t][CntWalks]        = 10'(walk_q[t]);
       increment[t][CntWalkCycles]   = 10'(walk_busy_q[t]);
       increment[t][CntDecodeActive] = 10'(decode_active_q[t]);

@@ -307,7 +307,8 @@ module tb_dsc_pm;
           counters[t][CntComparators] += events_q[t].comparators;
           counters[t][CntReplays] += events_q[t].replays;
           counters[t][CntRepairs] += events_q[t].repair;
-          counters[t][CntRepairCycles] += pending;
+          // A repair event comes in repair cycle 1 and counts from the resolution
+          counters[t][CntRepairCycles] += events_q[t].repair ? 2 : pending;
           counters[t][CntWalks] += events_q[t].walk;
           counters[t][CntWalkCycles] += events_q[t].walk_busy;
           counters[t][CntDecodeActive] += events_q[t].decode;
