@@ -30,6 +30,11 @@ lib/dsc_ram.sv
 lib/dsc_clock_gate.sv
 
 // Units
+rob/dsc_rob_entry.sv
+rob/dsc_rob_flush.sv
+rob/dsc_rob_rows.sv
+rob/dsc_rob_held.sv
+rob/dsc_rob_commit.sv
 rob/dsc_rob_exc.sv
 rob/dsc_rob_map.sv
 rob/dsc_rob_walk.sv

@@ -431,6 +431,29 @@ package dsc_pkg;
     logic      trace;
   } rob_write_t;
 
+  // ROB entry state and payload as held
+  typedef struct packed {
+    logic valid;
+    logic done;
+    logic exception;
+    logic mispredict;
+    logic resolved;
+    logic needs_resolve;
+    logic serial;
+    logic fence;
+  } rob_state_t;
+
+  typedef struct packed {
+    age_t      age;
+    pc_t       pc;
+    logic      rvc;
+    areg_ref_t dst;
+    ptag_ref_t dst_tag;
+    logic      load;
+    logic      store;
+    ckpt_ref_t ckpt;
+  } rob_payload_t;
+
   // Free-list heads of one thread
   typedef struct packed {
     logic [7:0] int_ptr;

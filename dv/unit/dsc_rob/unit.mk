@@ -8,6 +8,11 @@ dsc_rob_sources := \
 	rtl/dsc_waivers.vlt \
 	rtl/pkg/dsc_pkg.sv \
 	$(sort $(wildcard rtl/if/dsc_*_if.sv)) \
+	rtl/rob/dsc_rob_entry.sv \
+	rtl/rob/dsc_rob_flush.sv \
+	rtl/rob/dsc_rob_rows.sv \
+	rtl/rob/dsc_rob_held.sv \
+	rtl/rob/dsc_rob_commit.sv \
 	rtl/rob/dsc_rob_exc.sv \
 	rtl/rob/dsc_rob_map.sv \
 	rtl/rob/dsc_rob_walk.sv \

@@ -1,0 +1,223 @@
+// =============================================================================
+// dsc_rob_entry.sv : reorder buffer entries and completion staging
+// =============================================================================
+
+module dsc_rob_entry
+  import dsc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Entries written at dispatch, and rows appended empty
+    input logic       [BundleWidth-1:0]                  write_ok,
+    // The previous tag and the trace mark are not kept
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rob_write_t [BundleWidth-1:0]                  write,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       [            1:0]                  append_ok,
+    input logic       [            1:0][RobRowWidth-1:0] new_row,
+
+    // Completion lanes and this cycle's cancel
+    input logic      [NumCompLanes-1:0] comp_valid,
+    input complete_t [NumCompLanes-1:0] comp,
+    input poison_t                      cancel,
+
+    // Accepted resolutions
+    input logic    [NumThreads-1:0] res_take,
+    input rob_id_t [NumThreads-1:0] res_id,
+    input logic    [NumThreads-1:0] res_mispredict,
+
+    // Squash region of this cycle's flush
+    input logic [NumThreads-1:0]                  flush,
+    input logic [NumThreads-1:0]                  flush_all,
+    input logic [NumThreads-1:0]                  partial,
+    input logic [NumThreads-1:0][RobRowWidth-1:0] cut_row,
+    input logic [NumThreads-1:0][RobColWidth-1:0] cut_col,
+    input logic [   RobRows-1:0]                  flush_rows,
+
+    // Entries
+    output rob_state_t   [RobRows-1:0][RobCols-1:0] state,
+    output rob_payload_t [RobRows-1:0][RobCols-1:0] payload,
+
+    // Staged completions that still stand
+    output logic    [NumCompLanes-1:0]                stage_ok,
+    output thread_t [NumCompLanes-1:0]                stage_thread,
+    output rob_id_t [NumCompLanes-1:0]                stage_id,
+    output logic    [NumCompLanes-1:0]                stage_exception,
+    output cause_t  [NumCompLanes-1:0]                stage_cause,
+    output logic    [NumCompLanes-1:0][XlenWidth-1:0] stage_tval
+);
+
+  typedef logic [RobRowWidth-1:0] row_t;
+  typedef logic [RobColWidth-1:0] col_t;
+
+  // Each takes one field of the id, so the other bits are unused by design
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic row_t row_of(rob_id_t id);
+    return id[RobIdWidth-1:RobColWidth];
+  endfunction
+
+  function automatic col_t col_of(rob_id_t id);
+    return id[RobColWidth-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic squashed(thread_t thread, rob_id_t id);
+    return flush[thread] && (flush_all[thread] || flush_rows[row_of(id)] ||
+                             (row_of(id) == cut_row[thread] && col_of(id) > cut_col[thread]));
+  endfunction
+
+  // ===========================================================================
+  // Completion, staged one cycle
+  // ===========================================================================
+
+  logic [NumCompLanes-1:0] comp_take;
+  logic [NumCompLanes-1:0] stage_valid_q;
+
+  // A completion whose poison meets this cycle's cancel is dropped
+  always_comb begin
+    for (int l = 0; l < NumCompLanes; l++) begin
+      comp_take[l] = comp_valid[l] && ((comp[l].poison & cancel) == '0) &&
+          !squashed(comp[l].thread, comp[l].rob_id);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= comp_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < NumCompLanes; l++) begin
+      if (comp_take[l]) begin
+        stage_thread[l]    <= comp[l].thread;
+        stage_id[l]        <= comp[l].rob_id;
+        stage_exception[l] <= comp[l].exception;
+        stage_cause[l]     <= comp[l].cause;
+        stage_tval[l]      <= comp[l].tval;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < NumCompLanes; l++) begin
+      stage_ok[l] = stage_valid_q[l] && !squashed(stage_thread[l], stage_id[l]);
+    end
+  end
+
+  // ===========================================================================
+  // Entries written at dispatch
+  // ===========================================================================
+
+  row_t         [BundleWidth-1:0] write_row;
+  col_t         [BundleWidth-1:0] write_col;
+  rob_state_t   [BundleWidth-1:0] write_state;
+  rob_payload_t [BundleWidth-1:0] write_payload;
+
+  always_comb begin
+    for (int i = 0; i < BundleWidth; i++) begin
+      write_row[i] = row_of(write[i].rob_id);
+      write_col[i] = col_of(write[i].rob_id);
+
+      write_state[i] = '0;
+      write_state[i].valid = 1'b1;
+      write_state[i].needs_resolve = write[i].fu inside {FuBr, FuJalr};
+      write_state[i].serial = is_serializing(write[i].fu);
+      write_state[i].fence = (write[i].fu == FuSys)
+          && (write[i].op inside {OpSysFenceI, OpSysSfenceVma});
+
+      write_payload[i].age = write[i].age;
+      write_payload[i].pc = write[i].pc;
+      write_payload[i].rvc = write[i].rvc;
+      write_payload[i].dst = write[i].dst;
+      write_payload[i].dst_tag = write[i].dst_tag;
+      write_payload[i].load = write[i].fu == FuLoad;
+      write_payload[i].store = write[i].fu inside {FuStore, FuAmo};
+      write_payload[i].ckpt = write[i].ckpt;
+    end
+  end
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+
+  rob_state_t [RobRows-1:0][RobCols-1:0] state_d;
+
+  always_comb begin
+    state_d = state;
+
+    // Completion and resolution
+    for (int l = 0; l < NumCompLanes; l++) begin
+      row_t row;
+      col_t col;
+      row = row_of(stage_id[l]);
+      col = col_of(stage_id[l]);
+      if (stage_ok[l]) begin
+        state_d[row][col].done = 1'b1;
+        if (stage_exception[l]) begin
+          state_d[row][col].exception = 1'b1;
+        end
+      end
+    end
+    for (int t = 0; t < NumThreads; t++) begin
+      row_t row;
+      col_t col;
+      row = row_of(res_id[t]);
+      col = col_of(res_id[t]);
+      if (res_take[t]) begin
+        state_d[row][col].resolved = 1'b1;
+        if (res_mispredict[t]) begin
+          state_d[row][col].mispredict = 1'b1;
+        end
+      end
+    end
+
+    // Squashed entries
+    for (int r = 0; r < RobRows; r++) begin
+      if (flush_rows[r]) begin
+        state_d[r] = '0;
+      end
+    end
+    for (int t = 0; t < NumThreads; t++) begin
+      for (int c = 0; c < RobCols; c++) begin
+        if (partial[t] && col_t'(c) > cut_col[t]) begin
+          state_d[cut_row[t]][c] = '0;
+        end
+      end
+    end
+
+    // New rows start empty
+    for (int k = 0; k < 2; k++) begin
+      if (append_ok[k]) begin
+        state_d[new_row[k]] = '0;
+      end
+    end
+
+    // Dispatch writes
+    for (int i = 0; i < BundleWidth; i++) begin
+      if (write_ok[i]) begin
+        state_d[write_row[i]][write_col[i]] = write_state[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= '0;
+    end else begin
+      state <= state_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < BundleWidth; i++) begin
+      if (write_ok[i]) begin
+        payload[write_row[i]][write_col[i]] <= write_payload[i];
+      end
+    end
+  end
+
+endmodule

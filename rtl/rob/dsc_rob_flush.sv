@@ -1,0 +1,122 @@
+// =============================================================================
+// dsc_rob_flush.sv : flush requests and the squash region
+// =============================================================================
+
+module dsc_rob_flush
+  import dsc_pkg::*;
+#(
+    parameter int SlotWidth = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Mispredicts and the full flush of a trap or serializing commit
+    input logic    [NumThreads-1:0] res_valid,
+    input rob_id_t [NumThreads-1:0] res_id,
+    input age_t    [NumThreads-1:0] res_age,
+    input logic    [NumThreads-1:0] res_mispredict,
+    input pc_t     [NumThreads-1:0] res_target,
+    input logic    [NumThreads-1:0] full_take,
+    input pc_t                      full_pc,
+
+    // Row lists
+    input logic [   RobRows-1:0]                row_alloc,
+    input logic [   RobRows-1:0]                row_owner,
+    input logic [   RobRows-1:0][SlotWidth-1:0] row_slot,
+    input logic [NumThreads-1:0][SlotWidth-1:0] list_head,
+
+    // Resolutions that this cycle's flush leaves standing
+    output logic [NumThreads-1:0] res_take,
+
+    // Flush acting this cycle
+    output logic    [NumThreads-1:0] flush,
+    output logic    [NumThreads-1:0] flush_all,
+    output age_t    [NumThreads-1:0] flush_age,
+    output pc_t     [NumThreads-1:0] flush_pc,
+    output rob_id_t [NumThreads-1:0] cut_id,
+
+    // Squash region of a partial flush
+    output logic [NumThreads-1:0]                  partial,
+    output logic [NumThreads-1:0][RobRowWidth-1:0] cut_row,
+    output logic [NumThreads-1:0][RobColWidth-1:0] cut_col,
+    output logic [NumThreads-1:0][  SlotWidth-1:0] cut_distance,
+    output logic [   RobRows-1:0]                  flush_rows
+);
+
+  typedef logic [SlotWidth-1:0] slot_t;
+
+  // ===========================================================================
+  // Resolutions
+  // ===========================================================================
+
+  // A resolution of a uop squashed by this cycle's flush is ignored. An
+  // accepted mispredict truncates the thread after the branch next cycle, so
+  // its commit later flushes nothing.
+  logic [NumThreads-1:0] cut_take;
+
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      res_take[t] = res_valid[t] &&
+          !(flush[t] && (flush_all[t] || !age_younger(flush_age[t], res_age[t])));
+      cut_take[t] = res_take[t] && res_mispredict[t];
+    end
+  end
+
+  // ===========================================================================
+  // Flush registers
+  // ===========================================================================
+
+  // A trap or a serializing commit flushes the whole thread in the cycle it
+  // shows on the trap or commit port, and wins over a partial flush of the
+  // thread due in that cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush     <= '0;
+      flush_all <= '0;
+      flush_age <= '0;
+      flush_pc  <= '0;
+    end else begin
+      for (int t = 0; t < NumThreads; t++) begin
+        flush[t]     <= full_take[t] || cut_take[t];
+        flush_all[t] <= full_take[t];
+        if (full_take[t]) begin
+          flush_age[t] <= '0;
+          flush_pc[t]  <= full_pc;
+        end else if (cut_take[t]) begin
+          flush_age[t] <= res_age[t] + age_t'(1);
+          flush_pc[t]  <= res_target[t];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NumThreads; t++) begin
+      if (cut_take[t]) begin
+        cut_id[t] <= res_id[t];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Squash region
+  // ===========================================================================
+
+  // A partial flush squashes the rows after the branch's row in the thread's
+  // list and the columns after the branch in its own row
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      partial[t]      = flush[t] && !flush_all[t];
+      cut_row[t]      = cut_id[t][RobIdWidth-1:RobColWidth];
+      cut_col[t]      = cut_id[t][RobColWidth-1:0];
+      cut_distance[t] = row_slot[cut_row[t]] - list_head[t];
+    end
+    for (int r = 0; r < RobRows; r++) begin
+      thread_t owner;
+      owner = row_owner[r];
+      flush_rows[r] = row_alloc[r] && flush[owner] && (flush_all[owner]
+          || slot_t'(row_slot[r] - list_head[owner]) > cut_distance[owner]);
+    end
+  end
+
+endmodule

@@ -1,0 +1,163 @@
+// =============================================================================
+// dsc_rob_rows.sv : row pool and the row list of each thread
+// =============================================================================
+
+module dsc_rob_rows
+  import dsc_pkg::*;
+#(
+    parameter int SlotWidth = 6,
+    parameter int ListDepth = 64
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Rows appended at dispatch
+    input thread_t                        disp_thread,
+    input logic    [1:0]                  new_row_valid,
+    input logic    [1:0][RobRowWidth-1:0] new_row,
+
+    // Head movement of this cycle's commit
+    input logic                          sel_any,
+    input thread_t                       sel_thread,
+    input logic    [NumThreads-1:0][3:0] thread_head_pos,
+    input logic    [NumThreads-1:0]      skip,
+    input logic    [   RobRows-1:0]      commit_rows,
+
+    // Flush of this cycle and its squash region
+    input logic [NumThreads-1:0]                  flush,
+    input logic [NumThreads-1:0]                  flush_all,
+    input logic [NumThreads-1:0][RobRowWidth-1:0] cut_row,
+    input logic [NumThreads-1:0][  SlotWidth-1:0] cut_distance,
+    input logic [   RobRows-1:0]                  flush_rows,
+
+    // Rows appended this cycle
+    output logic [1:0] append_ok,
+
+    // Row lists
+    output logic [NumThreads-1:0][  ListDepth-1:0][RobRowWidth-1:0] list_row,
+    output logic [NumThreads-1:0][  SlotWidth-1:0]                  list_head,
+    output logic [NumThreads-1:0][RobRowWidth-1:0]                  list_count,
+    output logic [NumThreads-1:0][RobColWidth-1:0]                  head_col,
+    output logic [NumThreads-1:0]                                   tail_cut,
+
+    // Rows of the pool
+    output logic [RobRows-1:0]                row_alloc,
+    output logic [RobRows-1:0]                row_owner,
+    output logic [RobRows-1:0][SlotWidth-1:0] row_slot,
+    output logic [RobRows-1:0]                row_release
+);
+
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [RobRowWidth-1:0] row_t;
+
+  slot_t [NumThreads-1:0] list_tail_q;
+
+  // ===========================================================================
+  // Appended rows
+  // ===========================================================================
+
+  // A dispatch of a thread in its flush cycle is squashed, and its new rows
+  // go back to the pool
+  slot_t [           1:0] append_slot;
+  logic  [           1:0] append_count;
+  logic  [   RobRows-1:0] squash_rows;
+
+  always_comb begin
+    append_count = '0;
+    squash_rows  = '0;
+    for (int k = 0; k < 2; k++) begin
+      append_ok[k]   = new_row_valid[k] && !flush[disp_thread];
+      append_slot[k] = list_tail_q[disp_thread] + slot_t'(append_count);
+      append_count   = append_count + 2'(append_ok[k]);
+      if (new_row_valid[k] && flush[disp_thread]) begin
+        squash_rows[new_row[k]] = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // List pointers
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      list_head   <= '0;
+      list_tail_q <= '0;
+      list_count  <= '0;
+      head_col    <= '0;
+      tail_cut    <= '0;
+    end else begin
+      for (int t = 0; t < NumThreads; t++) begin
+        logic taken;
+        row_t rows_in;
+        row_t rows_out;
+        taken    = sel_any && sel_thread == thread_t'(t);
+        rows_in  = (disp_thread == thread_t'(t)) ? row_t'(append_count) : '0;
+        rows_out = taken ? row_t'(thread_head_pos[t][3:2]) : '0;
+        if (skip[t]) begin
+          rows_out = row_t'(1);
+        end
+        if (flush[t] && flush_all[t]) begin
+          list_head[t]  <= list_tail_q[t];
+          list_count[t] <= '0;
+          head_col[t]   <= '0;
+        end else begin
+          list_head[t] <= list_head[t] + slot_t'(rows_out);
+          if (flush[t]) begin
+            // The list ends at the branch's row, which becomes the tail row
+            list_tail_q[t] <= row_slot[cut_row[t]] + slot_t'(1);
+            list_count[t]  <= row_t'(cut_distance[t]) + row_t'(1) - rows_out;
+          end else begin
+            list_tail_q[t] <= list_tail_q[t] + slot_t'(rows_in);
+            list_count[t]  <= list_count[t] + rows_in - rows_out;
+          end
+          if (taken) begin
+            head_col[t] <= thread_head_pos[t][1:0];
+          end
+          if (skip[t]) begin
+            head_col[t] <= '0;
+          end
+        end
+      end
+
+      // Tail row closed by a partial flush until the thread opens a new row
+      for (int t = 0; t < NumThreads; t++) begin
+        if (flush[t]) begin
+          tail_cut[t] <= !flush_all[t];
+        end else if (disp_thread == thread_t'(t) && |append_ok) begin
+          tail_cut[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Row pool
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_alloc   <= '0;
+      row_release <= '0;
+    end else begin
+      row_alloc <= (row_alloc & ~commit_rows & ~flush_rows);
+      for (int k = 0; k < 2; k++) begin
+        if (append_ok[k]) begin
+          row_alloc[new_row[k]] <= 1'b1;
+        end
+      end
+      row_release <= commit_rows | flush_rows | squash_rows;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < 2; k++) begin
+      if (append_ok[k]) begin
+        list_row[disp_thread][append_slot[k]] <= new_row[k];
+        row_slot[new_row[k]]                  <= append_slot[k];
+        row_owner[new_row[k]]                 <= disp_thread;
+      end
+    end
+  end
+
+endmodule
