@@ -631,9 +631,10 @@ last walk cycle, so no commit group of the thread is chosen in those cycles.
 The walk covers the thread's n ROB entries from the oldest uncommitted one up
 to and including the branch, six a cycle, writing each destination mapping and
 advancing the allocation heads. n includes the dead columns of cut rows that
-the head has not yet passed (section 8.1). The steps of a walk that starts in
-cycle s are given in the following table. With the walk port free, s is
-cycle 1.
+the head has not yet passed (section 8.1). The ROB takes its read pointer in
+the start cycle and reads the first six entries in the cycle after it. The
+steps of a walk that starts in cycle s are given in the following table. With
+the walk port free, s is cycle 1.
 
 ========================  ==========================================================
 Cycle                     Action
@@ -641,10 +642,11 @@ Cycle                     Action
 0                         Resolution accepted, rename of the thread held
 1                         Partial flush, map and heads loaded, commit of the thread
                           paused
-s                         Walk starts
-s+1 to s+ceil(n/6)        Map writes and head advances, six entries a cycle. The
+s                         Walk starts, the ROB takes its read pointer
+s+1                       The ROB reads the first entries
+s+2 to s+1+ceil(n/6)      Map writes and head advances, six entries a cycle. The
                           last of these cycles is the last walk cycle.
-s+ceil(n/6)+1             R1 accepts the thread's next bundle and commit resumes
+s+ceil(n/6)+2             R1 accepts the thread's next bundle and commit resumes
 ========================  ==========================================================
 
 One walk runs at a time. A waiting walk starts in the cycle after the running

@@ -35,8 +35,9 @@ module dsc_ckpt_chk
     input logic         [ NumThreads-1:0]                                     restore
 );
 
-  // A walk reads at most every entry of the reorder buffer
-  localparam int WalkMaxCycles = (RobEntries + WalkWidth - 1) / WalkWidth;
+  // A walk reads at most every entry of the reorder buffer, from the cycle
+  // after its start
+  localparam int WalkMaxCycles = (RobEntries + WalkWidth - 1) / WalkWidth + 1;
 
   default clocking cb @(posedge clk);
   endclocking

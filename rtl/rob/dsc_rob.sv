@@ -83,7 +83,8 @@ module dsc_rob
   logic         [ NumThreads-1:0][          3:0] thread_head_pos;
   logic         [    RobRows-1:0]                commit_rows;
   logic         [ NumThreads-1:0]                full_take;
-  pc_t                                           full_pc;
+  logic                                          full_redirect;
+  pc_t                                           redirect_pc;
   logic                                          invalidate;
 
   // ===========================================================================
@@ -92,16 +93,13 @@ module dsc_rob
 
   logic                                          disp_ok;
   logic         [BundleWidth-1:0]                write_ok;
-  logic         [            2:0]                disp_count;
 
   // A dispatch of a thread in its flush cycle is squashed
   assign disp_ok = dispatch.valid && !flush_q[dispatch.thread];
 
   always_comb begin
-    disp_count = '0;
     for (int i = 0; i < BundleWidth; i++) begin
       write_ok[i] = disp_ok && dispatch.lane_valid[i];
-      disp_count  = disp_count + 3'(write_ok[i]);
     end
   end
 
@@ -109,6 +107,7 @@ module dsc_rob
   // Entries and completion
   // ===========================================================================
 
+  logic    [NumCompLanes-1:0]                stage_valid;
   logic    [NumCompLanes-1:0]                stage_ok;
   thread_t [NumCompLanes-1:0]                stage_thread;
   rob_id_t [NumCompLanes-1:0]                stage_rob_id;
@@ -150,6 +149,7 @@ module dsc_rob
       .flush_rows     (flush_rows),
       .state          (state),
       .payload        (payload),
+      .stage_valid    (stage_valid),
       .stage_ok       (stage_ok),
       .stage_thread   (stage_thread),
       .stage_id       (stage_rob_id),
@@ -189,7 +189,7 @@ module dsc_rob
       cut_slot[t] = row_slot[cut_row[t]];
     end
     for (int l = 0; l < NumCompLanes; l++) begin
-      exc_valid[l] = stage_ok[l] && stage_exception[l];
+      exc_valid[l] = stage_valid[l] && stage_exception[l];
       exc_slot[l]  = row_slot[stage_rob_id[l][RobIdWidth-1:RobColWidth]];
       exc_col[l]   = stage_rob_id[l][RobColWidth-1:0];
     end
@@ -251,7 +251,8 @@ module dsc_rob
       .thread_head_pos(thread_head_pos),
       .commit_rows    (commit_rows),
       .full_take      (full_take),
-      .full_pc        (full_pc),
+      .full_redirect  (full_redirect),
+      .redirect_pc    (redirect_pc),
       .invalidate     (invalidate),
       .commit_valid   (commit_valid),
       .commit_thread  (commit_thread),
@@ -312,21 +313,26 @@ module dsc_rob
       .row_release    (row_release)
   );
 
+  age_t [BundleWidth-1:0] write_age;
+
+  always_comb begin
+    for (int i = 0; i < BundleWidth; i++) begin
+      write_age[i] = dispatch.entry[i].age;
+    end
+  end
+
   dsc_rob_held u_held (
       .clk         (clk),
       .rst_n       (rst_n),
       .disp_thread (dispatch.thread),
-      .disp_count  (disp_count),
+      .write_ok    (write_ok),
+      .write_age   (write_age),
       .sel_any     (sel_any),
       .sel_thread  (sel_thread),
       .thread_count(thread_count),
       .flush       (flush_q),
       .flush_all   (flush_all_q),
-      .cut_row     (cut_row),
-      .cut_col     (cut_col),
-      .flush_rows  (flush_rows),
-      .row_owner   (row_owner_q),
-      .entry_valid (entry_valid),
+      .flush_age   (flush_age_q),
       .uops_held   (dispatch.uops_held)
   );
 
@@ -348,7 +354,8 @@ module dsc_rob
       .res_mispredict(res_mispredict),
       .res_target    (res_target),
       .full_take     (full_take),
-      .full_pc       (full_pc),
+      .full_redirect (full_redirect),
+      .redirect_pc   (redirect_pc),
       .row_alloc     (row_alloc_q),
       .row_owner     (row_owner_q),
       .row_slot      (row_slot),

@@ -136,8 +136,9 @@ module dsc_rob_chk
   // Walk
   // ===========================================================================
 
-  // A walk of n entries gives its last group ceil(n/6) cycles after its start
-  // while commit stays paused. A new start or a lost pause ends it earlier.
+  // A walk of n entries gives its last group ceil(n/6) + 1 cycles after its
+  // start while commit stays paused. A new start or a lost pause ends it
+  // earlier.
   logic [5:0] walk_budget;
   logic       walk_counting;
 
@@ -147,7 +148,7 @@ module dsc_rob_chk
       walk_budget   <= '0;
     end else if (walk_start) begin
       walk_counting <= 1'b1;
-      walk_budget   <= 6'((walk_left + 9'(WalkWidth - 1)) / 9'(WalkWidth));
+      walk_budget   <= 6'((walk_left + 9'(2 * WalkWidth - 1)) / 9'(WalkWidth));
     end else if (walk_counting) begin
       walk_budget <= walk_budget - 6'd1;
       if (walk_done || !pause[walk_thread]) begin
@@ -202,8 +203,8 @@ bind dsc_rob dsc_rob_chk u_chk (
     .flush_all      (flush_all),
     .skip           (skip),
     .walk_start     (walk.start),
-    .walk_thread    (u_walk.thread),
-    .walk_left      (u_walk.left),
+    .walk_thread    (u_walk.thread_q),
+    .walk_left      (u_walk.start_left),
     .walk_done      (walk.done),
     .walk_lane_valid(walk.lane_valid)
 );

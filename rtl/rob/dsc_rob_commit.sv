@@ -36,9 +36,11 @@ module dsc_rob_commit
     output logic    [NumThreads-1:0][3:0] thread_head_pos,
     output logic    [   RobRows-1:0]      commit_rows,
 
-    // Full flush of a trap or serializing commit
+    // Full flush of a trap or serializing commit, and the refetch PC of a
+    // serializing one in the flush cycle
     output logic [NumThreads-1:0] full_take,
-    output pc_t                   full_pc,
+    output logic                  full_redirect,
+    output pc_t                   redirect_pc,
     output logic                  invalidate,
 
     // Commit and trap ports
@@ -170,7 +172,6 @@ module dsc_rob_commit
   rob_state_t   [CommitWidth-1:0] lane_state;
   rob_payload_t [CommitWidth-1:0] lane_payload;
   rob_id_t      [CommitWidth-1:0] lane_id;
-  pc_t          [CommitWidth-1:0] lane_next_pc;
   logic         [CommitWidth-1:0] lane_commit;
   logic         [CommitWidth-1:0] lane_trap;
   logic         [CommitWidth-1:0] lane_redirect;
@@ -185,7 +186,6 @@ module dsc_rob_commit
     for (int i = 0; i < CommitWidth; i++) begin
       lane_payload[i] = win_payload[i+int'(sel_col)];
       lane_id[i] = win_id[i+int'(sel_col)];
-      lane_next_pc[i] = lane_payload[i].pc + (lane_payload[i].rvc ? pc_t'(2) : pc_t'(4));
     end
     lane_state    = thread_lane[sel_thread];
     lane_commit   = thread_commit[sel_thread] & {CommitWidth{sel_any}};
@@ -197,20 +197,12 @@ module dsc_rob_commit
   logic       group_trap;
   logic       group_redirect;
   logic       group_fence;
-  pc_t        event_pc;
-  pc_t        event_next_pc;
 
   always_comb begin
     group_trap     = 1'b0;
     group_redirect = 1'b0;
     group_fence    = 1'b0;
-    event_pc       = '0;
-    event_next_pc  = '0;
     for (int i = 0; i < CommitWidth; i++) begin
-      if (lane_trap[i] || lane_redirect[i]) begin
-        event_pc      = lane_payload[i].pc;
-        event_next_pc = lane_next_pc[i];
-      end
       group_trap     = group_trap || lane_trap[i];
       group_redirect = group_redirect || lane_redirect[i];
       group_fence    = group_fence || (lane_redirect[i] && lane_state[i].fence);
@@ -235,7 +227,7 @@ module dsc_rob_commit
 
   // A trap or a serializing commit flushes the whole thread
   always_comb begin
-    full_pc = group_redirect ? event_next_pc : '0;
+    full_redirect = group_redirect;
     for (int t = 0; t < NumThreads; t++) begin
       full_take[t] = (group_trap || group_redirect) && (sel_thread == thread_t'(t));
     end
@@ -250,7 +242,11 @@ module dsc_rob_commit
   rob_payload_t [CommitWidth-1:0] group_payload_q;
   rob_id_t      [CommitWidth-1:0] group_id_q;
   logic                           trap_valid_q;
-  trap_t                          trap_q;
+  logic         [CommitWidth-1:0] trap_lane_q;
+  logic         [CommitWidth-1:0] redirect_lane_q;
+  thread_t                        trap_thread_q;
+  cause_t                         trap_cause_q;
+  logic         [  XlenWidth-1:0] trap_tval_q;
   logic                           invalidate_q;
 
   always_ff @(posedge clk) begin
@@ -270,10 +266,33 @@ module dsc_rob_commit
   always_ff @(posedge clk) begin
     group_payload_q <= lane_payload;
     group_id_q      <= lane_id;
-    trap_q.thread   <= sel_thread;
-    trap_q.pc       <= event_pc;
-    trap_q.cause    <= trap_cause[sel_thread];
-    trap_q.tval     <= trap_tval[sel_thread];
+    trap_lane_q     <= lane_trap;
+    redirect_lane_q <= lane_redirect;
+    trap_thread_q   <= sel_thread;
+    trap_cause_q    <= trap_cause[sel_thread];
+    trap_tval_q     <= trap_tval[sel_thread];
+  end
+
+  // The trap PC and the refetch PC are picked from the registered group in
+  // the flush cycle. Picking them in the commit select cycle does not fit.
+  pc_t  trap_pc;
+  pc_t  event_pc;
+  logic event_rvc;
+
+  always_comb begin
+    trap_pc   = '0;
+    event_pc  = '0;
+    event_rvc = 1'b0;
+    for (int i = 0; i < CommitWidth; i++) begin
+      if (trap_lane_q[i]) begin
+        trap_pc = group_payload_q[i].pc;
+      end
+      if (redirect_lane_q[i]) begin
+        event_pc  = group_payload_q[i].pc;
+        event_rvc = group_payload_q[i].rvc;
+      end
+    end
+    redirect_pc = event_pc + (event_rvc ? pc_t'(2) : pc_t'(4));
   end
 
   always_comb begin
@@ -294,7 +313,10 @@ module dsc_rob_commit
 
   assign commit_thread = group_thread_q;
   assign trap_valid    = trap_valid_q && rst_n;
-  assign trap          = trap_q;
+  assign trap.thread   = trap_thread_q;
+  assign trap.pc       = trap_pc;
+  assign trap.cause    = trap_cause_q;
+  assign trap.tval     = trap_tval_q;
   assign invalidate    = invalidate_q && rst_n;
 
   always_comb begin

@@ -39,7 +39,8 @@ module dsc_rob_entry
     output rob_state_t   [RobRows-1:0][RobCols-1:0] state,
     output rob_payload_t [RobRows-1:0][RobCols-1:0] payload,
 
-    // Staged completions that still stand
+    // Staged completions, and those that still stand
+    output logic    [NumCompLanes-1:0]                stage_valid,
     output logic    [NumCompLanes-1:0]                stage_ok,
     output thread_t [NumCompLanes-1:0]                stage_thread,
     output rob_id_t [NumCompLanes-1:0]                stage_id,
@@ -72,7 +73,6 @@ module dsc_rob_entry
   // ===========================================================================
 
   logic [NumCompLanes-1:0] comp_take;
-  logic [NumCompLanes-1:0] stage_valid_q;
 
   // A completion whose poison meets this cycle's cancel is dropped
   always_comb begin
@@ -84,9 +84,9 @@ module dsc_rob_entry
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_valid_q <= '0;
+      stage_valid <= '0;
     end else begin
-      stage_valid_q <= comp_take;
+      stage_valid <= comp_take;
     end
   end
 
@@ -104,7 +104,7 @@ module dsc_rob_entry
 
   always_comb begin
     for (int l = 0; l < NumCompLanes; l++) begin
-      stage_ok[l] = stage_valid_q[l] && !squashed(stage_thread[l], stage_id[l]);
+      stage_ok[l] = stage_valid[l] && !squashed(stage_thread[l], stage_id[l]);
     end
   end
 

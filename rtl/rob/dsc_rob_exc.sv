@@ -10,7 +10,8 @@ module dsc_rob_exc
     input logic clk,
     input logic rst_n,
 
-    // Completions with an exception, with the list slot of the uop's row
+    // Completions with an exception, with the list slot of the uop's row.
+    // Lanes that this cycle's partial flush squashes may be among them.
     input logic    [NumCompLanes-1:0]                  lane_valid,
     input thread_t [NumCompLanes-1:0]                  lane_thread,
     input logic    [NumCompLanes-1:0][  SlotWidth-1:0] lane_slot,
@@ -47,7 +48,6 @@ module dsc_rob_exc
   record_t [NumThreads-1:0] record_q;
   logic    [NumThreads-1:0] record_valid_d;
   record_t [NumThreads-1:0] record_d;
-  logic    [NumThreads-1:0] record_cut;
 
   // ===========================================================================
   // Selection
@@ -56,9 +56,10 @@ module dsc_rob_exc
   // Program order of two entries of a thread is the order of their rows in
   // the thread's list, so the key is the row's distance from the list head.
   for (genvar t = 0; t < NumThreads; t++) begin : g_thread
-    logic    [Levels:0][Leaves-1:0]               cand_valid;
-    logic    [Levels:0][Leaves-1:0][KeyWidth-1:0] cand_key;
-    record_t [Levels:0][Leaves-1:0]               cand;
+    logic    [    Levels:0][Leaves-1:0]               cand_valid;
+    logic    [    Levels:0][Leaves-1:0][KeyWidth-1:0] cand_key;
+    record_t [    Levels:0][Leaves-1:0]               cand;
+    logic    [KeyWidth-1:0]                           cut_key;
 
     always_comb begin
       cand_valid       = '0;
@@ -96,11 +97,19 @@ module dsc_rob_exc
         end
       end
 
-      record_valid_d[t] = cand_valid[Levels][0];
       record_d[t] = cand[Levels][0];
 
-      // The oldest record lies after the branch only when every one does
-      record_cut[t] = cut[t] && (cand_key[Levels][0] > {cut_slot[t] - list_head[t], cut_col[t]});
+      // The oldest candidate lies after the branch only when every one does,
+      // so a record is kept when any candidate is at or before the branch.
+      // This is judged at the leaves, beside the reduction, to keep the cut
+      // off the end of it.
+      cut_key = {cut_slot[t] - list_head[t], cut_col[t]};
+      record_valid_d[t] = 1'b0;
+      for (int n = 0; n < Cands; n++) begin
+        if (cand_valid[0][n] && !(cut[t] && cand_key[0][n] > cut_key)) begin
+          record_valid_d[t] = 1'b1;
+        end
+      end
     end
   end
 
@@ -112,7 +121,7 @@ module dsc_rob_exc
     if (!rst_n) begin
       record_valid_q <= '0;
     end else begin
-      record_valid_q <= record_valid_d & ~flush & ~record_cut;
+      record_valid_q <= record_valid_d & ~flush;
     end
   end
 

@@ -17,7 +17,8 @@ module dsc_rob_flush
     input logic    [NumThreads-1:0] res_mispredict,
     input pc_t     [NumThreads-1:0] res_target,
     input logic    [NumThreads-1:0] full_take,
-    input pc_t                      full_pc,
+    input logic                     full_redirect,
+    input pc_t                      redirect_pc,
 
     // Row lists
     input logic [   RobRows-1:0]                row_alloc,
@@ -69,24 +70,37 @@ module dsc_rob_flush
   // A trap or a serializing commit flushes the whole thread in the cycle it
   // shows on the trap or commit port, and wins over a partial flush of the
   // thread due in that cycle
+  logic [NumThreads-1:0] redirect_q;
+  pc_t  [NumThreads-1:0] flush_pc_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      flush     <= '0;
-      flush_all <= '0;
-      flush_age <= '0;
-      flush_pc  <= '0;
+      flush      <= '0;
+      flush_all  <= '0;
+      flush_age  <= '0;
+      redirect_q <= '0;
+      flush_pc_q <= '0;
     end else begin
       for (int t = 0; t < NumThreads; t++) begin
-        flush[t]     <= full_take[t] || cut_take[t];
-        flush_all[t] <= full_take[t];
+        flush[t]      <= full_take[t] || cut_take[t];
+        flush_all[t]  <= full_take[t];
+        redirect_q[t] <= full_take[t] && full_redirect;
         if (full_take[t]) begin
-          flush_age[t] <= '0;
-          flush_pc[t]  <= full_pc;
+          flush_age[t]  <= '0;
+          flush_pc_q[t] <= '0;
         end else if (cut_take[t]) begin
-          flush_age[t] <= res_age[t] + age_t'(1);
-          flush_pc[t]  <= res_target[t];
+          flush_age[t]  <= res_age[t] + age_t'(1);
+          flush_pc_q[t] <= res_target[t];
         end
       end
+    end
+  end
+
+  // A serializing commit refetches from the next PC of the uop, as the
+  // commit stage shows it
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      flush_pc[t] = redirect_q[t] ? redirect_pc : flush_pc_q[t];
     end
   end
 

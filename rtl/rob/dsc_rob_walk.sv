@@ -46,34 +46,33 @@ module dsc_rob_walk
   left_t   left_q;
 
   logic    go;
-  thread_t thread;
-  slot_t   slot;
-  col_t    col;
-  left_t   left;
 
-  // A start reads from the oldest uncommitted entry. The count of entries up
-  // to the branch includes the dead columns of cut rows on the way.
+  // A start takes the read pointer at the oldest uncommitted entry, and the
+  // first entries are read in the next cycle. Reading them in the start
+  // cycle does not fit behind the start request. The count of entries up to
+  // the branch includes the dead columns of cut rows on the way.
+  logic    start;
+  thread_t start_thread;
+  slot_t   start_slot;
+  col_t    start_col;
+  left_t   start_left;
+
   always_comb begin
     row_t  last_row;
     col_t  last_col;
     slot_t distance;
-    last_row = walk.last[RobIdWidth-1:RobColWidth];
-    last_col = walk.last[RobColWidth-1:0];
-    distance = row_slot[last_row] - list_head[walk.thread];
-    if (walk.start) begin
-      go     = 1'b1;
-      thread = walk.thread;
-      slot   = list_head[walk.thread];
-      col    = head_col[walk.thread];
-      left   = {1'b0, distance, last_col} - left_t'(head_col[walk.thread]) + left_t'(1);
-    end else begin
-      go     = active_q && walk.pause[thread_q] && !flush[thread_q];
-      thread = thread_q;
-      slot   = slot_q;
-      col    = col_q;
-      left   = left_q;
-    end
+    last_row     = walk.last[RobIdWidth-1:RobColWidth];
+    last_col     = walk.last[RobColWidth-1:0];
+    distance     = row_slot[last_row] - list_head[walk.thread];
+    start        = walk.start;
+    start_thread = walk.thread;
+    start_slot   = list_head[walk.thread];
+    start_col    = head_col[walk.thread];
+    start_left   = {1'b0, distance, last_col} - left_t'(head_col[walk.thread]) + left_t'(1);
   end
+
+  // A new start replaces the running walk
+  assign go = active_q && !start && walk.pause[thread_q] && !flush[thread_q];
 
   // ===========================================================================
   // Window of six entries
@@ -87,23 +86,23 @@ module dsc_rob_walk
 
   always_comb begin
     for (int k = 0; k < WindowRows; k++) begin
-      window_row[k] = list_row[thread][slot+slot_t'(k)];
+      window_row[k] = list_row[thread_q][slot_q+slot_t'(k)];
     end
     keep = '0;
     for (int i = 0; i < WalkWidth; i++) begin
       logic [3:0] position;
       row_t       row;
       col_t       column;
-      position      = 4'(i) + 4'(col);
+      position      = 4'(i) + 4'(col_q);
       row           = window_row[position[3:2]];
       column        = position[1:0];
-      lane_take[i]  = go && (left_t'(i) < left) && entry_valid[row][column];
+      lane_take[i]  = go && (left_t'(i) < left_q) && entry_valid[row][column];
       lane_write[i] = entry_write[row][column];
       if (lane_take[i] && entry_unresolved[row][column] && entry_ckpt[row][column].valid) begin
         keep[entry_ckpt[row][column].id] = 1'b1;
       end
     end
-    last_group = go && (left <= left_t'(WalkWidth));
+    last_group = go && (left_q <= left_t'(WalkWidth));
   end
 
   // ===========================================================================
@@ -117,7 +116,7 @@ module dsc_rob_walk
 
   logic       [               3:0] next_position;
 
-  assign next_position = 4'(col) + 4'(WalkWidth);
+  assign next_position = 4'(col_q) + 4'(WalkWidth);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -130,11 +129,18 @@ module dsc_rob_walk
       done_q       <= 1'b0;
       keep_q       <= '0;
     end else begin
-      active_q     <= go && !last_group;
-      thread_q     <= thread;
-      slot_q       <= slot + slot_t'(next_position[3:2]);
-      col_q        <= next_position[1:0];
-      left_q       <= left - left_t'(WalkWidth);
+      if (start) begin
+        active_q <= 1'b1;
+        thread_q <= start_thread;
+        slot_q   <= start_slot;
+        col_q    <= start_col;
+        left_q   <= start_left;
+      end else begin
+        active_q <= go && !last_group;
+        slot_q   <= slot_q + slot_t'(next_position[3:2]);
+        col_q    <= next_position[1:0];
+        left_q   <= left_q - left_t'(WalkWidth);
+      end
       lane_valid_q <= lane_take;
       done_q       <= last_group;
       keep_q       <= keep;

@@ -679,7 +679,7 @@ module tb_dsc_rob;
     int j = 0;
     int g = 0;
     bit last = 1'b0;
-    for (longint c = first; exp_walk.exists(c); c++) exp_walk.delete(c);
+    for (longint c = first - 1; exp_walk.exists(c); c++) exp_walk.delete(c);
     while (!last) begin
       exp_walk_t w;
       w.thread = thread_t'(t);
@@ -1026,9 +1026,10 @@ module tb_dsc_rob;
     exp_flush[k][cyc+1]   = '{all: 1'b0, age: u.age + 1, pc: u.target, branch: u};
     seen_mispredict_flush = 1'b1;
     if (walk_busy && walk_thread == k) begin
-      // An older branch restarts the walk
+      // An older branch restarts the walk, and the pause holds to its end
       walk_start_now = 1'b1;
       walk_branch = u;
+      walk_done_cycle = cyc + 1000;
       seen_walk_restart++;
     end else if (!walk_busy && $urandom_range(99) < knob_walk) begin
       walk_busy = 1'b1;
@@ -1075,7 +1076,8 @@ module tb_dsc_rob;
       flush_all_now = '{1'b0, 1'b0};
     end
 
-    // Walk: start the cycle after the mispredict, commit paused to its end
+    // Walk: start the cycle after the mispredict, commit paused to its end.
+    // The first group shows two cycles after the start.
     if (walk_busy && cyc > walk_done_cycle) walk_busy = 1'b0;
     walk_bus.start  = 1'b0;
     walk_bus.thread = '0;
@@ -1084,7 +1086,7 @@ module tb_dsc_rob;
       walk_bus.start  = 1'b1;
       walk_bus.thread = thread_t'(walk_thread);
       walk_bus.last   = walk_branch.rob_id;
-      plan_walk(walk_thread, walk_branch, cyc + 1);
+      plan_walk(walk_thread, walk_branch, cyc + 2);
       walk_start_now = 1'b0;
     end
     for (int t = 0; t < NumThreads; t++) begin
@@ -1110,6 +1112,11 @@ module tb_dsc_rob;
       comp_valid = '0;
       resolve_bus.valid = '0;
       poison_bus.cancel = '0;
+    end
+
+    // A partial flush hands the squashed ages out again, as dispatch does
+    for (int t = 0; t < NumThreads; t++) begin
+      if (flush_now[t] && !flush_all_now[t]) next_age[t] = flush_branch[t].age + 1;
     end
     if (!rst_n) reset_model();
   end

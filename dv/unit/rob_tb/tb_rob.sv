@@ -1160,7 +1160,7 @@ module tb_rob;
     walk_running = 1'b0;
     walk_pause_until = c + 1;
     count_walks++;
-    if (walk_first_cycle == NoCycle || walk_first_cycle > walk_start_cycle + 1)
+    if (walk_first_cycle == NoCycle || walk_first_cycle > walk_start_cycle + 2)
       fail($sformatf("walk started in %0d read its first entries in %0d", walk_start_cycle, walk_first_cycle));
     if (walk_seen.size() != walk_expect.size())
       fail($sformatf("walk read %0d entries, model %0d", walk_seen.size(), walk_expect.size()));
