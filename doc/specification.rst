@@ -931,6 +931,11 @@ In this build dispatch does not refill a cut row. When the head reaches the
 dead columns, it passes them in one cycle without commit, and the row then
 returns to the pool.
 
+The ROB reports to dispatch the rows and the uops that each thread holds. The
+uops that a partial flush squashes are counted from their ages, which are
+consecutive in program order (section 7.1), so the count of held uops is up to
+date in the cycle after the flush.
+
 A partly committed head row and a partly filled tail row per thread strand at
 most 12 entries. Each partial flush can strand up to 3 more entries in its cut
 row until the head passes them, a limit of this build. The caps count whole

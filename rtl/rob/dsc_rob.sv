@@ -46,53 +46,53 @@ module dsc_rob
   // ===========================================================================
 
   // Entries
-  rob_state_t   [    RobRows-1:0][  RobCols-1:0] state;
-  rob_payload_t [    RobRows-1:0][  RobCols-1:0] payload;
+  rob_state_t   [    RobRows-1:0][    RobCols-1:0] state;
+  rob_payload_t [    RobRows-1:0][    RobCols-1:0] payload;
 
   // Row pool and lists
-  logic         [            1:0]                append_ok;
-  row_t         [ NumThreads-1:0][ListDepth-1:0] list_row;
-  slot_t        [ NumThreads-1:0]                list_head;
-  row_t         [ NumThreads-1:0]                list_count;
-  col_t         [ NumThreads-1:0]                head_col;
-  logic         [ NumThreads-1:0]                tail_cut;
-  logic         [    RobRows-1:0]                row_alloc_q;
-  logic         [    RobRows-1:0]                row_owner_q;
-  slot_t        [    RobRows-1:0]                row_slot;
-  logic         [    RobRows-1:0]                row_release;
+  logic         [            1:0]                  append_ok;
+  row_t         [ NumThreads-1:0][  ListDepth-1:0] list_row;
+  slot_t        [ NumThreads-1:0]                  list_head;
+  row_t         [ NumThreads-1:0]                  list_count;
+  col_t         [ NumThreads-1:0]                  head_col;
+  logic         [ NumThreads-1:0]                  tail_cut;
+  logic         [    RobRows-1:0]                  row_alloc_q;
+  logic         [    RobRows-1:0]                  row_owner_q;
+  slot_t        [    RobRows-1:0]                  row_slot;
+  logic         [    RobRows-1:0]                  row_release;
 
   // Flush acting this cycle, partial ones keep the uops up to the branch
-  logic         [ NumThreads-1:0]                flush_q;
-  logic         [ NumThreads-1:0]                flush_all_q;
-  age_t         [ NumThreads-1:0]                flush_age_q;
-  pc_t          [ NumThreads-1:0]                flush_pc_q;
-  rob_id_t      [ NumThreads-1:0]                cut_id_q;
-  logic         [ NumThreads-1:0]                res_take;
-  logic         [ NumThreads-1:0]                partial;
-  row_t         [ NumThreads-1:0]                cut_row;
-  col_t         [ NumThreads-1:0]                cut_col;
-  slot_t        [ NumThreads-1:0]                cut_distance;
-  logic         [    RobRows-1:0]                flush_rows;
+  logic         [ NumThreads-1:0]                  flush_q;
+  logic         [ NumThreads-1:0]                  flush_all_q;
+  age_t         [ NumThreads-1:0]                  flush_age_q;
+  pc_t          [ NumThreads-1:0]                  flush_pc_q;
+  rob_id_t      [ NumThreads-1:0]                  cut_id_q;
+  logic         [ NumThreads-1:0]                  res_take;
+  logic         [ NumThreads-1:0]                  partial;
+  row_t         [ NumThreads-1:0]                  cut_row;
+  col_t         [ NumThreads-1:0]                  cut_col;
+  slot_t        [ NumThreads-1:0]                  cut_distance;
+  logic         [    RobRows-1:0]                  flush_rows;
 
   // Commit pick
-  logic         [ NumThreads-1:0]                ready;
-  logic                                          sel_any;
-  thread_t                                       sel_thread;
-  logic         [ NumThreads-1:0]                skip;
-  logic         [ NumThreads-1:0][          2:0] thread_count;
-  logic         [ NumThreads-1:0][          3:0] thread_head_pos;
-  logic         [    RobRows-1:0]                commit_rows;
-  logic         [ NumThreads-1:0]                full_take;
-  logic                                          full_redirect;
-  pc_t                                           redirect_pc;
-  logic                                          invalidate;
+  logic         [ NumThreads-1:0]                  ready;
+  logic                                            sel_any;
+  thread_t                                         sel_thread;
+  logic         [ NumThreads-1:0]                  skip;
+  logic         [ NumThreads-1:0][CommitWidth-1:0] thread_commit;
+  logic         [ NumThreads-1:0][            3:0] thread_head_pos;
+  logic         [    RobRows-1:0]                  commit_rows;
+  logic         [ NumThreads-1:0]                  full_take;
+  logic                                            full_redirect;
+  pc_t                                             redirect_pc;
+  logic                                            invalidate;
 
   // ===========================================================================
   // Dispatch
   // ===========================================================================
 
-  logic                                          disp_ok;
-  logic         [BundleWidth-1:0]                write_ok;
+  logic                                            disp_ok;
+  logic         [BundleWidth-1:0]                  write_ok;
 
   // A dispatch of a thread in its flush cycle is squashed
   assign disp_ok = dispatch.valid && !flush_q[dispatch.thread];
@@ -184,13 +184,21 @@ module dsc_rob
   slot_t  [  NumThreads-1:0]                cut_slot;
   logic   [  NumThreads-1:0][XlenWidth-1:0] trap_tval;
 
+  // The list slot of a completion's row is read as it arrives, because the
+  // read does not fit in front of the selection. A row keeps its slot while
+  // it holds uops.
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < NumCompLanes; l++) begin
+      exc_slot[l] <= row_slot[comp[l].rob_id[RobIdWidth-1:RobColWidth]];
+    end
+  end
+
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
       cut_slot[t] = row_slot[cut_row[t]];
     end
     for (int l = 0; l < NumCompLanes; l++) begin
       exc_valid[l] = stage_valid[l] && stage_exception[l];
-      exc_slot[l]  = row_slot[stage_rob_id[l][RobIdWidth-1:RobColWidth]];
       exc_col[l]   = stage_rob_id[l][RobColWidth-1:0];
     end
   end
@@ -247,7 +255,7 @@ module dsc_rob
       .sel_any        (sel_any),
       .sel_thread     (sel_thread),
       .skip           (skip),
-      .thread_count   (thread_count),
+      .thread_commit  (thread_commit),
       .thread_head_pos(thread_head_pos),
       .commit_rows    (commit_rows),
       .full_take      (full_take),
@@ -322,18 +330,20 @@ module dsc_rob
   end
 
   dsc_rob_held u_held (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .disp_thread (dispatch.thread),
-      .write_ok    (write_ok),
-      .write_age   (write_age),
-      .sel_any     (sel_any),
-      .sel_thread  (sel_thread),
-      .thread_count(thread_count),
-      .flush       (flush_q),
-      .flush_all   (flush_all_q),
-      .flush_age   (flush_age_q),
-      .uops_held   (dispatch.uops_held)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .disp_valid   (dispatch.valid),
+      .disp_thread  (dispatch.thread),
+      .lane_valid   (dispatch.lane_valid),
+      .write_ok     (write_ok),
+      .write_age    (write_age),
+      .sel_any      (sel_any),
+      .sel_thread   (sel_thread),
+      .thread_commit(thread_commit),
+      .flush        (flush_q),
+      .flush_all    (flush_all_q),
+      .flush_age    (flush_age_q),
+      .uops_held    (dispatch.uops_held)
   );
 
   assign dispatch.row_release = row_release & {RobRows{rst_n}};

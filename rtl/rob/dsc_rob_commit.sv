@@ -28,13 +28,13 @@ module dsc_rob_commit
     input logic   [NumThreads-1:0][XlenWidth-1:0] trap_tval,
 
     // Thread pick and head movement
-    output logic    [NumThreads-1:0]      ready,
-    output logic                          sel_any,
-    output thread_t                       sel_thread,
-    output logic    [NumThreads-1:0]      skip,
-    output logic    [NumThreads-1:0][2:0] thread_count,
-    output logic    [NumThreads-1:0][3:0] thread_head_pos,
-    output logic    [   RobRows-1:0]      commit_rows,
+    output logic    [NumThreads-1:0]                  ready,
+    output logic                                      sel_any,
+    output thread_t                                   sel_thread,
+    output logic    [NumThreads-1:0]                  skip,
+    output logic    [NumThreads-1:0][CommitWidth-1:0] thread_commit,
+    output logic    [NumThreads-1:0][            3:0] thread_head_pos,
+    output logic    [   RobRows-1:0]                  commit_rows,
 
     // Full flush of a trap or serializing commit, and the refetch PC of a
     // serializing one in the flush cycle
@@ -88,7 +88,7 @@ module dsc_rob_commit
   // picks among finished results: rows 0 and 1 whole, column 0 of row 2.
   rob_state_t [NumThreads-1:0][WindowSlots-1:0] win_state;
   rob_state_t [NumThreads-1:0][CommitWidth-1:0] thread_lane;
-  logic       [NumThreads-1:0][CommitWidth-1:0] thread_commit;
+  logic       [NumThreads-1:0][            2:0] thread_count;
   logic       [NumThreads-1:0][CommitWidth-1:0] thread_trap;
   logic       [NumThreads-1:0][CommitWidth-1:0] thread_redirect;
 
@@ -165,10 +165,27 @@ module dsc_rob_commit
   // Group of the picked thread
   // ===========================================================================
 
+  // The payload of each thread's group is read before the pick, so that the
+  // late pick only steers the last multiplexer
+  rob_payload_t [NumThreads-1:0][WindowSlots-1:0] win_payload;
+  rob_id_t      [NumThreads-1:0][WindowSlots-1:0] win_id;
+  rob_payload_t [NumThreads-1:0][CommitWidth-1:0] thread_payload;
+  rob_id_t      [NumThreads-1:0][CommitWidth-1:0] thread_id;
+
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      for (int p = 0; p < WindowSlots; p++) begin
+        win_payload[t][p] = payload[win_row[t][p/RobCols]][p%RobCols];
+        win_id[t][p] = {win_row[t][p/RobCols], col_t'(p % RobCols)};
+      end
+      for (int i = 0; i < CommitWidth; i++) begin
+        thread_payload[t][i] = win_payload[t][i+int'(head_col[t])];
+        thread_id[t][i] = win_id[t][i+int'(head_col[t])];
+      end
+    end
+  end
+
   row_t         [ WindowRows-1:0] sel_row;
-  col_t                           sel_col;
-  rob_payload_t [WindowSlots-1:0] win_payload;
-  rob_id_t      [WindowSlots-1:0] win_id;
   rob_state_t   [CommitWidth-1:0] lane_state;
   rob_payload_t [CommitWidth-1:0] lane_payload;
   rob_id_t      [CommitWidth-1:0] lane_id;
@@ -177,16 +194,9 @@ module dsc_rob_commit
   logic         [CommitWidth-1:0] lane_redirect;
 
   always_comb begin
-    sel_row = win_row[sel_thread];
-    sel_col = head_col[sel_thread];
-    for (int p = 0; p < WindowSlots; p++) begin
-      win_payload[p] = payload[sel_row[p/RobCols]][p%RobCols];
-      win_id[p] = {sel_row[p/RobCols], col_t'(p % RobCols)};
-    end
-    for (int i = 0; i < CommitWidth; i++) begin
-      lane_payload[i] = win_payload[i+int'(sel_col)];
-      lane_id[i] = win_id[i+int'(sel_col)];
-    end
+    sel_row       = win_row[sel_thread];
+    lane_payload  = thread_payload[sel_thread];
+    lane_id       = thread_id[sel_thread];
     lane_state    = thread_lane[sel_thread];
     lane_commit   = thread_commit[sel_thread] & {CommitWidth{sel_any}};
     lane_trap     = thread_trap[sel_thread] & {CommitWidth{sel_any}};
@@ -348,7 +358,7 @@ module dsc_rob_commit
 
   always_ff @(posedge clk) begin
     for (int t = 0; t < NumThreads; t++) begin
-      oldest_age[t] <= payload[win_row[t][0]][head_col[t]].age;
+      oldest_age[t] <= thread_payload[t][0].age;
     end
   end
 

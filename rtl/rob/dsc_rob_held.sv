@@ -9,14 +9,16 @@ module dsc_rob_held
     input logic rst_n,
 
     // Uops written at dispatch, with their ages
+    input logic                      disp_valid,
     input thread_t                   disp_thread,
+    input logic    [BundleWidth-1:0] lane_valid,
     input logic    [BundleWidth-1:0] write_ok,
     input age_t    [BundleWidth-1:0] write_age,
 
     // Uops committed by the picked thread
-    input logic                          sel_any,
-    input thread_t                       sel_thread,
-    input logic    [NumThreads-1:0][2:0] thread_count,
+    input logic                                      sel_any,
+    input thread_t                                   sel_thread,
+    input logic    [NumThreads-1:0][CommitWidth-1:0] thread_commit,
 
     // Flush of this cycle, partial ones keep the ages below flush_age
     input logic [NumThreads-1:0] flush,
@@ -36,17 +38,14 @@ module dsc_rob_held
   age_t [NumThreads-1:0] next_age_q;
   logic                  disp_any;
   age_t                  disp_next;
-  logic [           2:0] disp_count;
 
   always_comb begin
-    disp_any   = |write_ok;
-    disp_next  = '0;
-    disp_count = '0;
+    disp_any  = |write_ok;
+    disp_next = '0;
     for (int i = 0; i < BundleWidth; i++) begin
       if (write_ok[i]) begin
         disp_next = write_age[i] + age_t'(1);
       end
-      disp_count = disp_count + 3'(write_ok[i]);
     end
   end
 
@@ -68,27 +67,47 @@ module dsc_rob_held
   // Count
   // ===========================================================================
 
-  // The commit count arrives late, so it is taken off last
-  logic [NumThreads-1:0][7:0] held_base;
+  // The committed lanes and the dispatch thread arrive late, so the count
+  // after each number of commits, with and without the bundle, is formed
+  // first and they pick one of them
+  logic [           2:0]      lane_count;
+  logic [NumThreads-1:0][7:0] held_keep;
+  logic [NumThreads-1:0][7:0] held_add;
   logic [NumThreads-1:0][7:0] held_next;
 
   always_comb begin
+    lane_count = '0;
+    for (int i = 0; i < BundleWidth; i++) begin
+      lane_count = lane_count + 3'(lane_valid[i]);
+    end
     for (int t = 0; t < NumThreads; t++) begin
-      logic [7:0] uops_in;
+      logic       taken;
       logic [7:0] squashed;
-      uops_in  = (disp_thread == thread_t'(t)) ? 8'(disp_count) : '0;
       squashed = 8'(next_age_q[t] - flush_age[t]);
       if (flush[t] && flush_all[t]) begin
-        held_base[t] = '0;
+        held_keep[t] = '0;
       end else if (flush[t]) begin
-        held_base[t] = uops_held[t] - squashed;
+        held_keep[t] = uops_held[t] - squashed;
       end else begin
-        held_base[t] = uops_held[t] + uops_in;
+        held_keep[t] = uops_held[t];
       end
+
+      // A bundle of the thread in its flush cycle is squashed
+      held_add[t] = uops_held[t] + 8'(lane_count);
+      taken = disp_valid && disp_thread == thread_t'(t) && !flush[t];
+
+      // Committed lanes form a prefix from lane 0
+      held_next[t] = taken ? held_add[t] : held_keep[t];
       if (sel_any && sel_thread == thread_t'(t)) begin
-        held_next[t] = held_base[t] - 8'(thread_count[t]);
-      end else begin
-        held_next[t] = held_base[t];
+        for (int k = 1; k <= CommitWidth; k++) begin
+          logic [7:0] keep_less;
+          logic [7:0] add_less;
+          keep_less = held_keep[t] - 8'(k);
+          add_less  = held_add[t] - 8'(k);
+          if (thread_commit[t][k-1] && (k == CommitWidth || !thread_commit[t][k%CommitWidth])) begin
+            held_next[t] = taken ? add_less : keep_less;
+          end
+        end
       end
     end
   end
