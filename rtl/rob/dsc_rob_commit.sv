@@ -185,7 +185,7 @@ module dsc_rob_commit
     end
   end
 
-  row_t         [ WindowRows-1:0] sel_row;
+  row_t         [            1:0] sel_row;
   rob_state_t   [CommitWidth-1:0] lane_state;
   rob_payload_t [CommitWidth-1:0] lane_payload;
   rob_id_t      [CommitWidth-1:0] lane_id;
@@ -194,7 +194,7 @@ module dsc_rob_commit
   logic         [CommitWidth-1:0] lane_redirect;
 
   always_comb begin
-    sel_row       = win_row[sel_thread];
+    sel_row       = win_row[sel_thread][1:0];
     lane_payload  = thread_payload[sel_thread];
     lane_id       = thread_id[sel_thread];
     lane_state    = thread_lane[sel_thread];

@@ -98,15 +98,14 @@ module dsc_rob_held
 
       // Committed lanes form a prefix from lane 0
       held_next[t] = taken ? held_add[t] : held_keep[t];
-      if (sel_any && sel_thread == thread_t'(t)) begin
-        for (int k = 1; k <= CommitWidth; k++) begin
-          logic [7:0] keep_less;
-          logic [7:0] add_less;
-          keep_less = held_keep[t] - 8'(k);
-          add_less  = held_add[t] - 8'(k);
-          if (thread_commit[t][k-1] && (k == CommitWidth || !thread_commit[t][k%CommitWidth])) begin
-            held_next[t] = taken ? add_less : keep_less;
-          end
+      for (int k = 1; k <= CommitWidth; k++) begin
+        logic [7:0] keep_less;
+        logic [7:0] add_less;
+        keep_less = held_keep[t] - 8'(k);
+        add_less  = held_add[t] - 8'(k);
+        if (sel_any && sel_thread == thread_t'(t) && thread_commit[t][k-1]
+            && (k == CommitWidth || !thread_commit[t][k%CommitWidth])) begin
+          held_next[t] = taken ? add_less : keep_less;
         end
       end
     end
