@@ -643,9 +643,10 @@ last walk cycle, so no commit group of the thread is chosen in those cycles.
 The walk covers the thread's n ROB entries from the oldest uncommitted one up
 to and including the branch, six a cycle, writing each destination mapping and
 advancing the allocation heads. n includes the dead columns of cut rows that
-the head has not yet passed (section 8.1). The steps of a walk that starts in
-cycle s are given in the following table. With the walk port free, s is
-cycle 1.
+the head has not yet passed (section 8.1). The ROB takes its read pointer in
+the start cycle and reads the first six entries in the cycle after it. The
+steps of a walk that starts in cycle s are given in the following table. With
+the walk port free, s is cycle 1.
 
 ========================  ==========================================================
 Cycle                     Action
@@ -653,10 +654,11 @@ Cycle                     Action
 0                         Resolution accepted, rename of the thread held
 1                         Partial flush, map and heads loaded, commit of the thread
                           paused
-s                         Walk starts
-s+1 to s+ceil(n/6)        Map writes and head advances, six entries a cycle. The
+s                         Walk starts, the ROB takes its read pointer
+s+1                       The ROB reads the first entries
+s+2 to s+1+ceil(n/6)      Map writes and head advances, six entries a cycle. The
                           last of these cycles is the last walk cycle.
-s+ceil(n/6)+1             R1 accepts the thread's next bundle and commit resumes
+s+ceil(n/6)+2             R1 accepts the thread's next bundle and commit resumes
 ========================  ==========================================================
 
 One walk runs at a time. A waiting walk starts in the cycle after the running
@@ -950,6 +952,11 @@ thread's tail row, closed as above, and its columns after the branch are dead.
 In this build dispatch does not refill a cut row. When the head reaches the
 dead columns, it passes them in one cycle without commit, and the row then
 returns to the pool.
+
+The ROB reports to dispatch the rows and the uops that each thread holds. The
+uops that a partial flush squashes are counted from their ages, which are
+consecutive in program order (section 7.1), so the count of held uops is up to
+date in the cycle after the flush.
 
 A partly committed head row and a partly filled tail row per thread strand at
 most 12 entries. Each partial flush can strand up to 3 more entries in its cut
