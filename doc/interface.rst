@@ -744,9 +744,10 @@ RegCtrl         4      POLICY_RR     RW      0      Round robin, else occupancy 
 RegCountCtrl    0      CLEAR         W1      0      Writing 1 clears every counter,
                                                     reads 0
 RegCountCtrl    1      FREEZE        RW      0      Counting stopped
-RegRobCap0/1    5:0    CAP           RW      28     Rows a thread may hold, at least 2
+RegRobCap0/1    5:0    CAP           RW      28     Rows a thread may hold, taken as 3
+                                                    when below 3
 RegSchedCap0/1  6:0    CAP           RW      48     Scheduler entries a thread may hold,
-                                                    at least 6
+                                                    taken as 6 when below 6
 RegReplayThr    15:0   THRESHOLD     RW      16     Cancelling outcomes per window
                                                     above which the thread is demoted
 RegReplayWin    15:0   WINDOW        RW      1024   Window length, 0 disables demotion
@@ -756,9 +757,11 @@ RegDecodeHyst   7:0    HITS          RW      4      Consecutive hits before the 
 
 A disabled thread is not selected for rename. Its uops already past thread
 select complete and commit. A cap takes effect from the cycle after its write,
-and a cap below the thread's occupancy flushes nothing. Thread select takes
-only whole bundles, so a thread whose ROB cap is below 2 rows or whose
-scheduler cap is below 6 entries is never selected. A thread cannot hold
+and a cap below the thread's occupancy flushes nothing. A cap reads back as
+written. Thread select takes only whole bundles, and a bundle of six uops
+beside a tail row with one free slot needs two more rows. A ROB cap below 3
+rows therefore has the effect of 3, and a scheduler cap below 6 entries that
+of 6, so that a drained thread is always selected again. A thread cannot hold
 more than 18 entries of a bank, so a scheduler cap above 72 has the effect of 72.
 
 4.3 Event Counters

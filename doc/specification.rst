@@ -450,8 +450,11 @@ never stalls on a resource, and one thread without resources never blocks the
 other. A cap counts the thread's own held rows or entries, and a bundle is
 selected only when that count plus the bundle stays at or below the cap. A cap
 write takes effect from the next cycle. Because only whole bundles are selected,
-a cap too small for a full bundle stops the thread from being selected
-(Dschubba-SMT Interface Specification, section 4.2).
+a ROB cap below 3 rows is taken as 3 and a scheduler cap below 6 entries as 6.
+A thread's tail row is held until its last column is written, and a full
+bundle beside a tail row with one free slot needs two more rows, so these
+floors let a drained thread always take its next bundle (Dschubba-SMT
+Interface Specification, section 4.2).
 
 ========
 6 Rename

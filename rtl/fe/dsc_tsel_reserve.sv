@@ -27,6 +27,12 @@ module dsc_tsel_reserve
   // Bundles in R1, R2, R3 and D are not yet counted by the resource owners
   localparam int InFlightStages = 4;
 
+  // A tail row with one free slot is held until its last column commits, and a
+  // full bundle beside it needs two more rows, so smaller caps are raised to
+  // these floors to keep the thread selectable
+  localparam int RobCapFloor = 3;
+  localparam int SchedCapFloor = BundleWidth;
+
   typedef logic [7:0] amount_t;
 
   typedef struct packed {
@@ -171,6 +177,8 @@ module dsc_tsel_reserve
   for (genvar t = 0; t < NumThreads; t++) begin : g_check
     localparam int Other = NumThreads - 1 - t;
 
+    amount_t                   rob_cap;
+    amount_t                   sched_cap;
     amount_t                   rows_other;
     budget_t                   int_left;
     budget_t                   fp_left;
@@ -183,6 +191,10 @@ module dsc_tsel_reserve
     budget_t                   stores_left;
     logic    [BundleWidth-1:0] fits_size;
 
+    assign rob_cap = (amount_t'(ctrl_if.rob_cap[t]) < amount_t'(RobCapFloor))
+        ? amount_t'(RobCapFloor) : amount_t'(ctrl_if.rob_cap[t]);
+    assign sched_cap = (amount_t'(ctrl_if.sched_cap[t]) < amount_t'(SchedCapFloor))
+        ? amount_t'(SchedCapFloor) : amount_t'(ctrl_if.sched_cap[t]);
     assign rows_other = rows_for(fly_uops[Other], avail_if.tail_slots[Other]);
     assign int_left = remaining(amount_t'(avail_if.int_free[t]), fly_int[t]);
     assign fp_left = remaining(amount_t'(avail_if.fp_free[t]), fly_fp[t]);
@@ -218,9 +230,9 @@ module dsc_tsel_reserve
       // do not wait for the window
       assign uops = fly_uops[t] + amount_t'(k + 1);
       assign rows_own = rows_for(uops, avail_if.tail_slots[t]);
-      assign rob_ok = (amount_t'(avail_if.rows_used[t]) + rows_own <= amount_t'(ctrl_if.rob_cap[t]))
+      assign rob_ok = (amount_t'(avail_if.rows_used[t]) + rows_own <= rob_cap)
           && (rows_own + rows_other <= amount_t'(avail_if.rows_free));
-      assign sched_ok = (amount_t'(avail_if.sched_used[t]) + uops <= amount_t'(ctrl_if.sched_cap[t]));
+      assign sched_ok = (amount_t'(avail_if.sched_used[t]) + uops <= sched_cap);
       assign room[0] = fits_budget(cand_prefix[t][k].int_dsts, int_left);
       assign room[1] = fits_budget(cand_prefix[t][k].fp_dsts, fp_left);
       assign room[2] = fits_budget(cand_prefix[t][k].muldiv, bank0_left);

@@ -200,6 +200,11 @@ module tb_dsc_tsel;
     return (uops > tail) ? (uops - tail + 3) / 4 : 0;
   endfunction
 
+  // Caps under the floors act as the floors
+  function automatic int cap_floor(int cap, int floor);
+    return (cap < floor) ? floor : cap;
+  endfunction
+
   // The whole bundle must be covered, counting the bundles in R1 to D and, for
   // tags, the bundle in R1
   function automatic bit fits(int t, need_t n);
@@ -238,9 +243,10 @@ module tb_dsc_tsel;
     if (r1_fp + n.fp_dsts > int'(avail_if.fp_free[t])) return 0;
     rows_own = rows_for(own.uops + n.uops, int'(avail_if.tail_slots[t]));
     rows_other = rows_for(other.uops, int'(avail_if.tail_slots[o]));
-    if (int'(avail_if.rows_used[t]) + rows_own > int'(ctrl_if.rob_cap[t])) return 0;
+    if (int'(avail_if.rows_used[t]) + rows_own > cap_floor(int'(ctrl_if.rob_cap[t]), 3)) return 0;
     if (rows_own + rows_other > int'(avail_if.rows_free)) return 0;
-    if (int'(avail_if.sched_used[t]) + own.uops + n.uops > int'(ctrl_if.sched_cap[t])) return 0;
+    if (int'(avail_if.sched_used[t]) + own.uops + n.uops >
+        cap_floor(int'(ctrl_if.sched_cap[t]), BundleWidth)) return 0;
     f0 = int'(avail_if.bank_free[0][t]);
     f1 = int'(avail_if.bank_free[1][t]);
     if (own.muldiv + n.muldiv + own.alu + other.muldiv + other.alu > f0) return 0;
@@ -529,8 +535,8 @@ module tb_dsc_tsel;
       avail_if.store_credits[t] = plenty ? 5'd16 : 5'($urandom_range(0, 6));
       for (int b = 0; b < NumBanks; b++)
         avail_if.bank_free[b][t] = plenty ? 5'd18 : 5'($urandom_range(0, 18));
-      ctrl_if.rob_cap[t] = plenty ? 6'd28 : 6'($urandom_range(2, 30));
-      ctrl_if.sched_cap[t] = plenty ? 7'd48 : 7'($urandom_range(6, 60));
+      ctrl_if.rob_cap[t] = plenty ? 6'd28 : 6'($urandom_range(0, 30));
+      ctrl_if.sched_cap[t] = plenty ? 7'd48 : 7'($urandom_range(0, 60));
     end
     avail_if.rows_free = plenty ? 6'd56 : 6'($urandom_range(0, 20));
   endtask
@@ -751,6 +757,32 @@ module tb_dsc_tsel;
     drain();
   endtask
 
+  // A thread at the smallest caps, its tail row held with one free slot and its
+  // uops drained, still takes full bundles
+  task automatic case_minimum_caps();
+    int start_uops;
+    trace_mode = 2'b01;
+    decode_mode = 2'b00;
+    line_len_min = 16;
+    line_len_max = 16;
+    live_max = 1;
+    request_rate = 100;
+    set_avail(1);
+    avail_if.rows_used[0] = 6'd1;
+    avail_if.tail_slots[0] = 3'd1;
+    start_uops = n_uops_thread[0];
+    for (int cap = 0; cap <= 2; cap++) begin
+      ctrl_if.rob_cap[0] = 6'(cap);
+      ctrl_if.sched_cap[0] = 7'(cap * 3);
+      run(100);
+    end
+    if (n_uops_thread[0] - start_uops < 300)
+      fail($sformatf("thread 0 at the smallest caps renamed %0d uops in 300 cycles",
+                     n_uops_thread[0] - start_uops));
+    set_avail(1);
+    drain();
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -779,6 +811,7 @@ module tb_dsc_tsel;
     case_throughput();
     case_live_ins();
     case_repair_priority();
+    case_minimum_caps();
 
     // Random mixes
     for (int phase = 0; phase < 8; phase++) begin
