@@ -320,6 +320,10 @@ upper    20     Shift the value left by 12
 value    19:0   Value, sign-extended
 =======  =====  ==================================================================
 
+On ``FuBr`` and ``FuJal`` the value counts halfwords and ``upper`` is zero, so
+the target is the PC plus twice the value. The value of every other class is
+not scaled.
+
 The checkpoint reference (``ckpt_ref_t``, 7 bits) has the following fields.
 
 =======  =====  ==================================================================

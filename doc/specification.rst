@@ -139,7 +139,10 @@ A register reference (``areg_ref_t``, 7 bits) holds a valid bit, an FP flag and
 a 5-bit register number. x0 is never renamed, and a destination x0 allocates
 nothing. How a source x0 reaches the issue ports is given in the Dschubba-SMT
 Interface Specification, section 2.3. The immediate value is sign-extended from
-20 bits and shifted left by 12 when the upper flag is set. The engine interprets
+20 bits and shifted left by 12 when the upper flag is set. On ``FuBr`` and
+``FuJal`` the value counts halfwords, so that the target is the uop's PC plus
+twice the value. This covers every branch and jal offset of RV64GC, up to
+1 MiB each way. The engine interprets
 ``op`` only for ``FuSys``, whose operations are fence (0), fence.i (1),
 sfence.vma (2), ecall (3), ebreak (4), mret (5), wfi (6) and sret (7). Other
 operation codes are agreed between the decoder and the execution cluster and
@@ -275,7 +278,7 @@ spare           37:0      Written as zero
 Header fields that the trace does not use, such as the exit slots beyond its
 branch count and the bases of absent segments, are zero. When the trace ends in
 a taken conditional branch or a direct jump, ``next_pc`` is that uop's PC plus
-its sign-extended immediate, shifted left by 12 when ``upper`` is set.
+twice its sign-extended immediate value.
 Otherwise it is the last uop's PC plus 2 for a compressed instruction or 4,
 also when the trace ends in an indirect jump.
 

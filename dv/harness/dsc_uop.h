@@ -212,8 +212,11 @@ struct Uimm {
 
   static Uimm low(int64_t v) { return Uimm{false, static_cast<uint32_t>(v) & 0xfffffu}; }
   static Uimm high(int64_t v) { return Uimm{true, static_cast<uint32_t>(v) & 0xfffffu}; }
+  // Branches and jal: the value counts halfwords
+  static Uimm halfwords(int64_t offset) { return low(offset >> 1); }
   int64_t sext() const;
   int64_t operand() const;
+  int64_t branch_offset() const { return sext() * 2; }
   bool operator==(const Uimm &other) const { return upper == other.upper && value == other.value; }
 };
 

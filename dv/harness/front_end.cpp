@@ -136,11 +136,11 @@ bool Neighborhood::next_path_instr(ThreadState &t, PathInstr &x) {
   uint64_t fall = pc + d.length;
   x.pred_next = fall;
   if (x.uop.fu == Fu::Br) {
-    bool backward = x.uop.imm.sext() < 0;
+    bool backward = x.uop.imm.branch_offset() < 0;
     x.uop.pred_taken = backward;
-    if (backward) x.pred_next = pc + static_cast<uint64_t>(x.uop.imm.sext());
+    if (backward) x.pred_next = pc + static_cast<uint64_t>(x.uop.imm.branch_offset());
   } else if (x.uop.fu == Fu::Jal) {
-    x.pred_next = pc + static_cast<uint64_t>(x.uop.imm.sext());
+    x.pred_next = pc + static_cast<uint64_t>(x.uop.imm.branch_offset());
   }
   x.pred_next = sext_pc(x.pred_next);
   t.cursor_pc = x.pred_next;

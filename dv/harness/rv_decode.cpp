@@ -227,7 +227,7 @@ bool decode32(uint32_t insn, Uop &u) {
       u.fu = Fu::Jal;
       u.op = (rd == 1 || rd == 5) ? JumpLink : 0;
       u.dst = AregRef::integer(rd);
-      u.imm = Uimm::low(imm_j(insn));
+      u.imm = Uimm::halfwords(imm_j(insn));
       return true;
 
     case OpcJalr: {
@@ -248,7 +248,7 @@ bool decode32(uint32_t insn, Uop &u) {
       u.op = static_cast<uint8_t>(f3);
       u.src[0] = AregRef::integer(rs1);
       u.src[1] = AregRef::integer(rs2);
-      u.imm = Uimm::low(imm_b(insn));
+      u.imm = Uimm::halfwords(imm_b(insn));
       return true;
 
     case OpcLoad:

@@ -121,7 +121,7 @@ ExecResult execute_control(const Uop &u, const ExecInput &in) {
   ExecResult r;
   uint64_t pc = uop_pc(u);
   uint64_t fall_through = pc + uop_length(u);
-  int64_t offset = u.imm.sext();
+  int64_t offset = u.imm.branch_offset();
 
   if (u.fu == Fu::Br) {
     uint64_t a = in.src[0];

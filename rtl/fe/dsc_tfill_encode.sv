@@ -45,14 +45,9 @@ module dsc_tfill_encode
     return 4'b1111 << closed;
   endfunction
 
+  // A branch or jal immediate counts halfwords
   function automatic pc_t branch_target(pc_t pc, uimm_t imm);
-    pc_t offset;
-    if (imm.upper) begin
-      offset = pc_t'({{(PcWidth - 32) {imm.value[19]}}, imm.value, 12'b0});
-    end else begin
-      offset = pc_t'({{(PcWidth - 20) {imm.value[19]}}, imm.value});
-    end
-    return pc + offset;
+    return pc + pc_t'({{(PcWidth - 21) {imm.value[19]}}, imm.value, 1'b0});
   endfunction
 
   // ===========================================================================

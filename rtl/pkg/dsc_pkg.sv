@@ -200,7 +200,8 @@ package dsc_pkg;
   localparam op_t OpSysWfi       = 8'd6;
   localparam op_t OpSysSret      = 8'd7;
 
-  // Immediate: 20 bits sign-extended, shifted left by 12 when upper is set
+  // Immediate: 20 bits sign-extended, shifted left by 12 when upper is set.
+  // On FuBr and FuJal the value counts halfwords, so jal reaches 1 MiB.
   typedef struct packed {
     logic        upper;
     logic [19:0] value;

@@ -98,7 +98,7 @@ void EngineDouble::capture(unsigned t, const Entry &e) {
   }
   const Uop &last = uops.back();
   uint64_t fall = last.pc + (last.rvc ? 2 : 4);
-  uint64_t target = last.pc + static_cast<uint64_t>(last.imm.sext());
+  uint64_t target = last.pc + static_cast<uint64_t>(last.imm.branch_offset());
   x.indirect = last.fu == Fu::Jalr;
   x.next_pc = ((last.fu == Fu::Br && last.pred_taken) || last.fu == Fu::Jal) ? target : x.indirect ? 0 : fall;
   x.next_pc &= (1ull << PcWidth) - 1;

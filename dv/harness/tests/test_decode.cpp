@@ -79,6 +79,9 @@ const Case cases[] = {
   {0x00008585, Fu::Alu,   0x27, "x11", "x11", "-",   "-",   false,      1, "c.srai a1,1"},
   {0x0000e406, Fu::Store, 0x03, "-",   "x2",  "x1",  "-",   false,      8, "c.sdsp ra,8(sp)"},
   {0x00002888, Fu::Load,  0x0b, "f10", "x9",  "-",   "-",   false,     16, "c.fld fa0,16(s1)"},
+  {0x7ffff06f, Fu::Jal,   0x00, "x0",  "-",   "-",   "-",   false, 1048574, "jal zero,.+1048574"},
+  {0x800000ef, Fu::Jal,   0x01, "x1",  "-",   "-",   "-",   false, -1048576, "jal ra,.-1048576"},
+  {0x80b51063, Fu::Br,    0x01, "-",   "x10", "x11", "-",   false,  -4096, "bne a0,a1,.-4096"},
   {0x0000affd, Fu::Jal,   0x00, "x0",  "-",   "-",   "-",   false,   2046, "c.j .+2046"},
   {0x0000d201, Fu::Br,    0x00, "-",   "x12", "x0",  "-",   false,   -256, "c.beqz a2,.-256"},
   {0x0000862a, Fu::Alu,   0x00, "x12", "x0",  "x10", "-",   false,      0, "c.mv a2,a0"},
@@ -123,9 +126,11 @@ int main() {
     dsc::Decoded d = dsc::decode(Pc, c.bits);
     const dsc::Uop &u = d.uop;
     bool compressed = (c.bits & 3) != 3;
+    bool transfer = u.fu == Fu::Br || u.fu == Fu::Jal;
+    int64_t imm = transfer ? u.imm.branch_offset() : u.imm.sext();
     bool ok = !d.illegal && u.fu == c.fu && u.op == c.op && same_ref(u.dst, c.dst) &&
               same_ref(u.src[0], c.src0) && same_ref(u.src[1], c.src1) && same_ref(u.src[2], c.src2) &&
-              u.imm.upper == c.upper && u.imm.sext() == c.imm && u.rvc == compressed && u.pc == Pc &&
+              u.imm.upper == c.upper && imm == c.imm && u.rvc == compressed && u.pc == Pc &&
               d.length == (compressed ? 2u : 4u);
     if (!ok) std::printf("FAIL %-30s %s\n", c.text, dsc::describe(u).c_str());
     (ok ? passed : failed)++;

@@ -70,6 +70,13 @@ $(eval $(call top_suite,repair,--t0 $(P)/loop16.elf --t1 $(P)/qsort.elf --spike 
 endif
 
 # -----------------------------------------------------------------------------
+# Far control transfers, both builds
+# -----------------------------------------------------------------------------
+
+# a call, a jump ahead and a jump back of 960 KiB every pass
+$(eval $(call top_suite,far-jump,--t0 $(P)/farjump.elf --t1 $(P)/sha.elf --spike --seed 51,51))
+
+# -----------------------------------------------------------------------------
 # Registration
 # -----------------------------------------------------------------------------
 

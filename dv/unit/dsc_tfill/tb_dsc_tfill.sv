@@ -82,10 +82,9 @@ module tb_dsc_tfill;
     return (u.fu == FuBr && u.pred_taken) || u.fu == FuJal;
   endfunction
 
+  // Branch and jal immediates count halfwords
   function automatic pc_t target_of(uop_t u);
-    pc_t offset;
-    offset = u.imm.upper ? pc_t'(signed'({u.imm.value, 12'b0})) : pc_t'(signed'(u.imm.value));
-    return u.pc + offset;
+    return u.pc + pc_t'(signed'({u.imm.value, 1'b0}));
   endfunction
 
   function automatic bit same_reg(areg_ref_t a, areg_ref_t b);
@@ -259,7 +258,8 @@ module tb_dsc_tfill;
     for (int s = 0; s < NumSrcs; s++) u.src[s] = random_reg();
     u.dst = random_reg();
     u.imm.upper = 0;
-    u.imm.value = 20'(signed'(2 * $urandom_range(1, 60)) * ($urandom_range(0, 1) ? 1 : -1));
+    u.imm.value = 20'(signed'($urandom_range(1, 60)) * ($urandom_range(0, 1) ? 1 : -1));
+    if ($urandom_range(0, 7) == 0) u.imm.value = 20'($urandom);
     u.pred_taken = (fu == FuBr) ? $urandom_range(0, 1) : 1'b0;
     if (fu == FuJal || fu == FuJalr) u.pred_taken = 1;
     return u;
