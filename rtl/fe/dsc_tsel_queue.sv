@@ -87,10 +87,22 @@ module dsc_tsel_queue
   // Lane formation
   // ===========================================================================
 
+  typedef logic [PcWidth-7:0] pc_block_t;
+  typedef pc_block_t [TraceSegments-1:0] segment_next_t;
+
+  // Segment bases one 64-byte block on, shared by every lane of the line
+  function automatic segment_next_t segment_next(tline_t tl);
+    segment_next_t next;
+    for (int g = 0; g < TraceSegments; g++) begin
+      next[g] = tl.head.seg_base[g][PcWidth-1:6] + 1'b1;
+    end
+    return next;
+  endfunction
+
   // The slot's first-use count is read by the live-in limit, not here
   // verilator lint_off UNUSEDSIGNAL
-  function automatic bundle_lane_t trace_lane(tline_t tl, slot_idx_t s, logic parity,
-                                              fetch_id_t fetch_id);
+  function automatic bundle_lane_t trace_lane(tline_t tl, segment_next_t next, slot_idx_t s,
+                                              logic parity, fetch_id_t fetch_id);
     bundle_lane_t       lane;
     tslot_t             slot;
     pc_t                base;
@@ -101,7 +113,7 @@ module dsc_tsel_queue
 
     lane                = '0;
     lane.valid          = 1'b1;
-    lane.uop.pc         = {low[6] ? base[PcWidth-1:6] + 1'b1 : base[PcWidth-1:6], low[5:0]};
+    lane.uop.pc         = {low[6] ? next[slot.segment] : base[PcWidth-1:6], low[5:0]};
     lane.uop.rvc        = slot.rvc;
     lane.uop.fu         = slot.fu;
     lane.uop.op         = slot.op;
@@ -265,6 +277,11 @@ module dsc_tsel_queue
       second_line.slot[k] = whole.slot[k];
     end
   end
+  segment_next_t first_next;
+  segment_next_t second_next;
+
+  assign first_next    = segment_next(first_line);
+  assign second_next   = segment_next(second_line);
   assign first_group   = group_t'(first.payload[GroupBits-1:0]);
   assign first_left    = first.count - first_used;
   assign second_usable = second_valid && second.trace && first.trace;
@@ -289,11 +306,13 @@ module dsc_tsel_queue
         lane_open[k]       = (k < DecodeWidth) && (5'(k) < first.count);
         lane_first_uses[k] = '0;
       end else if (5'(k) < first_left) begin
-        lane[k]            = trace_lane(first_line, position, first.parity, first.fetch_id);
+        lane[k]            = trace_lane(first_line, first_next, position, first.parity,
+                                        first.fetch_id);
         lane_open[k]       = 1'b1;
         lane_first_uses[k] = first_line.slot[position].first_uses;
       end else begin
-        lane[k]            = trace_lane(second_line, behind[3:0], second.parity, second.fetch_id);
+        lane[k]            = trace_lane(second_line, second_next, behind[3:0], second.parity,
+                                        second.fetch_id);
         lane_open[k]       = second_usable && (behind < second.count);
         lane_first_uses[k] = second_line.slot[behind[3:0]].first_uses;
       end
@@ -347,24 +366,49 @@ module dsc_tsel_queue
   logic       pop_second;
   logic [1:0] pops;
 
+  // Worked out as if the candidate were taken, so that the select arrives
+  // only at the last mux of the queue state
   always_comb begin
     taken_first  = '0;
     taken_second = '0;
     pop_first    = 1'b0;
     pop_second   = 1'b0;
-    if (take) begin
-      if (!first.trace || ({2'b0, cand_count} >= first_left)) begin
-        taken_first = first_left;
-        pop_first   = 1'b1;
-      end else begin
-        taken_first = {2'b0, cand_count};
-      end
-      if (first.trace && ({2'b0, cand_count} > first_left)) begin
-        taken_second = {2'b0, cand_count} - first_left;
-        pop_second   = (taken_second == second.count);
-      end
+    if (!first.trace || ({2'b0, cand_count} >= first_left)) begin
+      taken_first = first_left;
+      pop_first   = 1'b1;
+    end else begin
+      taken_first = {2'b0, cand_count};
+    end
+    if (first.trace && ({2'b0, cand_count} > first_left)) begin
+      taken_second = {2'b0, cand_count} - first_left;
+      pop_second   = (taken_second == second.count);
     end
     pops = {1'b0, pop_first} + {1'b0, pop_second};
+  end
+
+  logic       [EntryWidth:0] count_kept;
+  logic       [EntryWidth:0] count_taken;
+  entry_idx_t                head_taken;
+  logic       [         4:0] used_taken;
+
+  assign count_kept  = count + {{EntryWidth{1'b0}}, line_in || group_in};
+  assign count_taken = count_kept - {{(EntryWidth - 1) {1'b0}}, pops};
+
+  always_comb begin
+    case (pops)
+      2'd0: begin
+        head_taken = head;
+        used_taken = first_used + taken_first;
+      end
+      2'd1: begin
+        head_taken = next_idx(head);
+        used_taken = taken_second;
+      end
+      default: begin
+        head_taken = next_idx(next_idx(head));
+        used_taken = '0;
+      end
+    endcase
   end
 
   logic   write_en;
@@ -434,21 +478,13 @@ module dsc_tsel_queue
         head      <= tail;
         count     <= {{EntryWidth{1'b0}}, line_in};
         used_head <= '0;
+      end else if (take) begin
+        head      <= head_taken;
+        count     <= count_taken;
+        used_head <= used_taken;
       end else begin
-        count <= count + {{EntryWidth{1'b0}}, line_in || group_in} - {{(EntryWidth - 1) {1'b0}}, pops};
-        case (pops)
-          2'd0: begin
-            used_head <= first_used + taken_first;
-          end
-          2'd1: begin
-            head      <= next_idx(head);
-            used_head <= taken_second;
-          end
-          default: begin
-            head      <= next_idx(next_idx(head));
-            used_head <= '0;
-          end
-        endcase
+        count     <= count_kept;
+        used_head <= first_used;
       end
     end
   end
