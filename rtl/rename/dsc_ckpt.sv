@@ -100,6 +100,7 @@ module dsc_ckpt
 
   // Conditional branches and indirect jumps are the covered control transfers
   logic [BundleWidth-1:0] covered;
+  logic [1:0] start_want;
   logic [1:0] want;
   logic [1:0][BundleWidth-1:0] below;
   logic [1:0] start_line;
@@ -111,7 +112,7 @@ module dsc_ckpt
           (!bundle.trace || bundle.lane[l].exit_valid);
     end
 
-    want       = '0;
+    start_want = '0;
     below      = '0;
     start_line = '0;
     found      = 1'b0;
@@ -119,11 +120,11 @@ module dsc_ckpt
       for (int l = 0; l < BundleWidth; l++) begin
         if (bundle.lane[l].valid && bundle.lane[l].trace_start) begin
           if (!found) begin
-            want[0]       = r1_go;
+            start_want[0] = 1'b1;
             below[0]      = (BundleWidth)'((1 << l) - 1);
             start_line[0] = bundle.lane[l].line;
           end else begin
-            want[1]       = r1_go;
+            start_want[1] = 1'b1;
             below[1]      = (BundleWidth)'((1 << l) - 1);
             start_line[1] = bundle.lane[l].line;
           end
@@ -131,10 +132,12 @@ module dsc_ckpt
         end
       end
     end else begin
-      want[0]  = r1_go && (|covered);
-      below[0] = '1;
+      start_want[0] = |covered;
+      below[0]      = '1;
     end
   end
+
+  assign want = start_want & {2{r1_go}};
 
   // ===========================================================================
   // R1 allocation
@@ -143,6 +146,7 @@ module dsc_ckpt
   // The two lowest free entries of the bundle's thread
   logic [CkptsPerThread-1:0] free_mask;
   logic [1:0] grant;
+  logic [1:0] start_grant;
   ckpt_id_t [1:0] grant_id;
 
   assign free_mask = ~used_q[r1_thread];
@@ -159,8 +163,10 @@ module dsc_ckpt
         found[0]    = 1'b1;
       end
     end
-    grant[0] = want[0] && found[0];
-    grant[1] = want[1] && found[1];
+    start_grant[0] = start_want[0] && found[0];
+    start_grant[1] = start_want[1] && found[1];
+    grant[0]       = want[0] && found[0];
+    grant[1]       = want[1] && found[1];
   end
 
   // Heads at each capture point
@@ -195,22 +201,33 @@ module dsc_ckpt
   // A lane of a line started in this bundle takes that start's grant, a lane
   // of a line started earlier the line's current checkpoint
   line_ckpt_t [BundleWidth-1:0] lane_line;
+  line_ckpt_t [BundleWidth-1:0] record_line;
 
+  function automatic line_ckpt_t lane_line_of(int l, logic [1:0] lane_want,
+                                              logic [1:0] lane_grant);
+    line_ckpt_t line;
+    line = line_q[r1_thread][bundle.lane[l].line];
+    if (!open_q[r1_thread][line.id]) begin
+      line.valid = 1'b0;
+    end
+    if (lane_want[0] && !below[0][l] && bundle.lane[l].line == start_line[0]) begin
+      line = '{valid: lane_grant[0], id: grant_id[0]};
+    end
+    if (lane_want[1] && !below[1][l] && bundle.lane[l].line == start_line[1]) begin
+      line = '{valid: lane_grant[1], id: grant_id[1]};
+    end
+    if (!bundle.trace) begin
+      line = '{valid: lane_grant[0], id: grant_id[0]};
+    end
+    return line;
+  endfunction
+
+  // The records take the lane references without the R1 kill, which they
+  // meet one cycle later
   always_comb begin
     for (int l = 0; l < BundleWidth; l++) begin
-      lane_line[l] = line_q[r1_thread][bundle.lane[l].line];
-      if (!open_q[r1_thread][lane_line[l].id]) begin
-        lane_line[l].valid = 1'b0;
-      end
-      if (want[0] && !below[0][l] && bundle.lane[l].line == start_line[0]) begin
-        lane_line[l] = '{valid: grant[0], id: grant_id[0]};
-      end
-      if (want[1] && !below[1][l] && bundle.lane[l].line == start_line[1]) begin
-        lane_line[l] = '{valid: grant[1], id: grant_id[1]};
-      end
-      if (!bundle.trace) begin
-        lane_line[l] = '{valid: grant[0], id: grant_id[0]};
-      end
+      lane_line[l]   = lane_line_of(l, want, grant);
+      record_line[l] = lane_line_of(l, start_want, start_grant);
     end
   end
 
@@ -221,11 +238,61 @@ module dsc_ckpt
   end
 
   // ===========================================================================
+  // Slot and exit record writes, one cycle after R1
+  // ===========================================================================
+
+  // The flush and repair kill of R1 arrives late, so it is registered into one
+  // flop and the record writes follow in the next cycle. No repair reads the
+  // entries of a bundle renamed in the cycle before, because its uops have not
+  // yet reached dispatch.
+  typedef struct packed {
+    logic        slot_write;
+    logic        exit_write;
+    ckpt_id_t    id;
+    slot_idx_t   slot;
+    logic [1:0]  exit;
+    slot_entry_t entry;
+  } record_write_t;
+
+  logic                            record_go_q;
+  thread_t                         record_thread_q;
+  record_write_t [BundleWidth-1:0] record_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      record_go_q <= 1'b0;
+    end else begin
+      record_go_q <= r1_go && bundle.trace;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    record_thread_q <= r1_thread;
+    for (int l = 0; l < BundleWidth; l++) begin
+      record_q[l].slot_write <= bundle.lane[l].valid && record_line[l].valid;
+      record_q[l].exit_write <= bundle.lane[l].valid && record_line[l].valid
+          && bundle.lane[l].exit_valid;
+      record_q[l].id <= record_line[l].id;
+      record_q[l].slot <= bundle.lane[l].slot;
+      record_q[l].exit <= bundle.lane[l].exit;
+      record_q[l].entry <= '{
+          dst: '{
+              valid: ckpt.new_tag[l].valid,
+              areg: bundle.lane[l].uop.dst.areg,
+              tag: ckpt.new_tag[l].tag
+          },
+          last_writer: bundle.lane[l].last_writer
+      };
+    end
+  end
+
+  // ===========================================================================
   // Entry state
   // ===========================================================================
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_thread
     logic r1_here;
+    logic record_here;
     logic full_flush;
     logic res_squashed;
     logic res_ok;
@@ -238,6 +305,7 @@ module dsc_ckpt
     logic [CkptsPerThread-1:0] take_second;
 
     assign r1_here = r1_go && r1_thread == thread_t'(t);
+    assign record_here = record_go_q && record_thread_q == thread_t'(t);
     assign full_flush = flush.valid[t] && flush.all[t];
     assign res_ckpt = resolve.res[t].ckpt;
     assign res_mispredict = resolve.res[t].mispredict;
@@ -401,14 +469,9 @@ module dsc_ckpt
       for (genvar k = 0; k < TraceSlots; k++) begin : g_slot
         always_ff @(posedge clk) begin
           for (int l = 0; l < BundleWidth; l++) begin
-            if (r1_here && bundle.trace && bundle.lane[l].valid && lane_line[l].valid &&
-                lane_line[l].id == ckpt_id_t'(c) && bundle.lane[l].slot == slot_idx_t'(k)) begin
-              slot_q[t][c][k].dst <= '{
-                  valid: ckpt.new_tag[l].valid,
-                  areg: bundle.lane[l].uop.dst.areg,
-                  tag: ckpt.new_tag[l].tag
-              };
-              slot_q[t][c][k].last_writer <= bundle.lane[l].last_writer;
+            if (record_here && record_q[l].slot_write && record_q[l].id == ckpt_id_t'(c)
+                && record_q[l].slot == slot_idx_t'(k)) begin
+              slot_q[t][c][k] <= record_q[l].entry;
             end
           end
         end
@@ -417,10 +480,9 @@ module dsc_ckpt
       for (genvar k = 0; k < TraceExits; k++) begin : g_exit
         always_ff @(posedge clk) begin
           for (int l = 0; l < BundleWidth; l++) begin
-            if (r1_here && bundle.trace && bundle.lane[l].valid && lane_line[l].valid &&
-                lane_line[l].id == ckpt_id_t'(c) && bundle.lane[l].exit_valid &&
-                bundle.lane[l].exit == 2'(k)) begin
-              exit_slot_q[t][c][k] <= bundle.lane[l].slot;
+            if (record_here && record_q[l].exit_write && record_q[l].id == ckpt_id_t'(c)
+                && record_q[l].exit == 2'(k)) begin
+              exit_slot_q[t][c][k] <= record_q[l].slot;
             end
           end
         end
