@@ -70,7 +70,7 @@ module dsc_tsel
   logic         [NumThreads-1:0][            2:0] cand_count;
   bundle_lane_t [NumThreads-1:0][BundleWidth-1:0] cand_lane;
   bundle_need_t [NumThreads-1:0]                  cand_need;
-  bundle_need_t [NumThreads-1:0][BundleWidth-1:0] cand_prefix;
+  bundle_need_t [NumThreads-1:0][BundleWidth-1:0] cand_lane_need;
   logic         [NumThreads-1:0]                  take;
   logic         [NumThreads-1:0][BundleWidth-1:0] cand_lanes;
   logic         [NumThreads-1:0]                  cand_any;
@@ -99,7 +99,7 @@ module dsc_tsel
         .cand_count       (cand_count[t]),
         .cand_lane        (cand_lane[t]),
         .cand_need        (cand_need[t]),
-        .cand_prefix      (cand_prefix[t]),
+        .cand_lane_need   (cand_lane_need[t]),
         .cand_any         (cand_any[t]),
         .lines_free       (lines_free[t])
     );
@@ -122,7 +122,7 @@ module dsc_tsel
       .clk          (clk),
       .rst_n        (rst_n),
       .cand_need    (cand_need),
-      .cand_prefix  (cand_prefix),
+      .cand_lane_need(cand_lane_need),
       .cand_lanes   (cand_lanes),
       .select_valid (select_valid),
       .select_thread(pick),

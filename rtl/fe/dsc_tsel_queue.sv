@@ -37,7 +37,7 @@ module dsc_tsel_queue
     output logic         [            2:0] cand_count,
     output bundle_lane_t [BundleWidth-1:0] cand_lane,
     output bundle_need_t                   cand_need,
-    output bundle_need_t [BundleWidth-1:0] cand_prefix,
+    output bundle_need_t [BundleWidth-1:0] cand_lane_need,
     output logic                           cand_any,
 
     output logic [1:0] lines_free
@@ -342,8 +342,8 @@ module dsc_tsel_queue
     for (int k = 0; k < BundleWidth; k++) begin
       cand_lane[k]       = lane[k];
       cand_lane[k].valid = lane_in[k];
-      sum                = need_add(sum, lane_need(lane[k].uop.fu, lane[k].uop.dst));
-      cand_prefix[k]     = sum;
+      cand_lane_need[k]  = lane_need(lane[k].uop.fu, lane[k].uop.dst);
+      sum                = need_add(sum, cand_lane_need[k]);
       if (lane_in[k]) begin
         cand_count = cand_count + 3'd1;
         cand_need  = sum;

@@ -8,9 +8,9 @@ module dsc_tsel_reserve
     input logic clk,
     input logic rst_n,
 
-    // Candidate bundle of each thread, and the needs of its first k+1 lanes
+    // Candidate bundle of each thread, and the need of each of its lanes
     input bundle_need_t [NumThreads-1:0] cand_need,
-    input bundle_need_t [NumThreads-1:0][BundleWidth-1:0] cand_prefix,
+    input bundle_need_t [NumThreads-1:0][BundleWidth-1:0] cand_lane_need,
     input logic [NumThreads-1:0][BundleWidth-1:0] cand_lanes,
 
     // Bundle selected this cycle, entering R1 next cycle
@@ -170,8 +170,25 @@ module dsc_tsel_reserve
     return budget_t'({2'b0, total}) - budget_t'({2'b0, used});
   endfunction
 
-  function automatic logic fits_budget(logic [2:0] need, budget_t budget);
-    return !budget[9] && (budget_t'({7'b0, need}) <= budget);
+  // Lane needs are single flags, so the count of the first k+1 lanes is kept
+  // as a thermometer (bit j set for at least j+1 flags) and met by a
+  // thermometer of the budget, which leaves no adder after the lane window
+  typedef logic [BundleWidth-1:0] therm_t;
+
+  function automatic therm_t below_budget(budget_t budget);
+    therm_t below;
+    for (int j = 0; j < BundleWidth; j++) begin
+      below[j] = budget[9] || (budget < budget_t'(j + 1));
+    end
+    return below;
+  endfunction
+
+  function automatic logic fits_therm(therm_t count, therm_t below, budget_t budget);
+    return !budget[9] && ((count & below) == '0);
+  endfunction
+
+  function automatic therm_t therm_step(therm_t count, logic flag);
+    return flag ? {count[BundleWidth-2:0], 1'b1} | count : count;
   endfunction
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_check
@@ -190,6 +207,14 @@ module dsc_tsel_reserve
     budget_t                   loads_left;
     budget_t                   stores_left;
     logic    [BundleWidth-1:0] fits_size;
+
+    // Per need: int, fp, bank 0, bank 1, pair, memory, fpu, loads, stores
+    localparam int Needs = 9;
+
+    budget_t [Needs-1:0]                  budget;
+    therm_t  [Needs-1:0]                  below;
+    logic    [BundleWidth-1:0][Needs-1:0] flag;
+    therm_t  [BundleWidth-1:0][Needs-1:0] count;
 
     assign rob_cap = (amount_t'(ctrl_if.rob_cap[t]) < amount_t'(RobCapFloor))
         ? amount_t'(RobCapFloor) : amount_t'(ctrl_if.rob_cap[t]);
@@ -218,13 +243,45 @@ module dsc_tsel_reserve
     assign loads_left = remaining(amount_t'(avail_if.load_credits[t]), fly_loads[t]);
     assign stores_left = remaining(amount_t'(avail_if.store_credits[t]), fly_stores[t]);
 
+    assign budget = {
+      stores_left, loads_left, fpu_left, memory_left, pair_left, bank1_left, bank0_left, fp_left,
+          int_left
+    };
+
+    for (genvar n = 0; n < Needs; n++) begin : g_below
+      assign below[n] = below_budget(budget[n]);
+    end
+
+    for (genvar k = 0; k < BundleWidth; k++) begin : g_flag
+      assign flag[k] = {
+        cand_lane_need[t][k].stores[0],
+        cand_lane_need[t][k].loads[0],
+        cand_lane_need[t][k].fpu[0],
+        cand_lane_need[t][k].memory[0],
+        cand_lane_need[t][k].muldiv[0] | cand_lane_need[t][k].control[0]
+            | cand_lane_need[t][k].alu[0],
+        cand_lane_need[t][k].control[0],
+        cand_lane_need[t][k].muldiv[0],
+        cand_lane_need[t][k].fp_dsts[0],
+        cand_lane_need[t][k].int_dsts[0]
+      };
+    end
+
+    always_comb begin
+      for (int n = 0; n < Needs; n++) begin
+        count[0][n] = therm_step('0, flag[0][n]);
+        for (int k = 1; k < BundleWidth; k++) begin
+          count[k][n] = therm_step(count[k-1][n], flag[k][n]);
+        end
+      end
+    end
+
     for (genvar k = 0; k < BundleWidth; k++) begin : g_size
       amount_t uops;
       amount_t rows_own;
       logic    rob_ok;
       logic    sched_ok;
-      logic [8:0] room;
-      logic [2:0] pair_need;
+      logic [Needs-1:0] room;
 
       // A bundle of k+1 lanes holds k+1 uops, so ROB rows and scheduler entries
       // do not wait for the window
@@ -233,17 +290,9 @@ module dsc_tsel_reserve
       assign rob_ok = (amount_t'(avail_if.rows_used[t]) + rows_own <= rob_cap)
           && (rows_own + rows_other <= amount_t'(avail_if.rows_free));
       assign sched_ok = (amount_t'(avail_if.sched_used[t]) + uops <= sched_cap);
-      assign room[0] = fits_budget(cand_prefix[t][k].int_dsts, int_left);
-      assign room[1] = fits_budget(cand_prefix[t][k].fp_dsts, fp_left);
-      assign room[2] = fits_budget(cand_prefix[t][k].muldiv, bank0_left);
-      assign room[3] = fits_budget(cand_prefix[t][k].control, bank1_left);
-      assign room[4] = fits_budget(pair_need, pair_left);
-      assign room[5] = fits_budget(cand_prefix[t][k].memory, memory_left);
-      assign room[6] = fits_budget(cand_prefix[t][k].fpu, fpu_left);
-      assign room[7] = fits_budget(cand_prefix[t][k].loads, loads_left);
-      assign room[8] = fits_budget(cand_prefix[t][k].stores, stores_left);
-      assign pair_need = cand_prefix[t][k].muldiv + cand_prefix[t][k].control
-          + cand_prefix[t][k].alu;
+      for (genvar n = 0; n < Needs; n++) begin : g_room
+        assign room[n] = fits_therm(count[k][n], below[n], budget[n]);
+      end
 
       assign fits_size[k] = rob_ok && sched_ok && (room == '1);
     end
