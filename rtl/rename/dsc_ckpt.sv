@@ -238,11 +238,11 @@ module dsc_ckpt
   end
 
   // ===========================================================================
-  // Slot and exit record writes, one cycle after R1
+  // Slot records, exit records and heads, written one cycle after R1
   // ===========================================================================
 
-  // The flush and repair kill of R1 arrives late, so it is registered into one
-  // flop and the record writes follow in the next cycle. No repair reads the
+  // The flush and repair kill of R1 arrives late, so it is registered into a
+  // few flops and these writes follow in the next cycle. No repair reads the
   // entries of a bundle renamed in the cycle before, because its uops have not
   // yet reached dispatch.
   typedef struct packed {
@@ -257,13 +257,23 @@ module dsc_ckpt
   logic                            record_go_q;
   thread_t                         record_thread_q;
   record_write_t [BundleWidth-1:0] record_q;
+  logic          [            1:0] capture_q;
+  ckpt_id_t      [            1:0] capture_id_q;
+  heads_t        [            1:0] capture_heads_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       record_go_q <= 1'b0;
+      capture_q   <= '0;
     end else begin
       record_go_q <= r1_go && bundle.trace;
+      capture_q   <= grant;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    capture_id_q    <= grant_id;
+    capture_heads_q <= capture_heads;
   end
 
   always_ff @(posedge clk) begin
@@ -293,6 +303,7 @@ module dsc_ckpt
   for (genvar t = 0; t < NumThreads; t++) begin : g_thread
     logic r1_here;
     logic record_here;
+    logic capture_here;
     logic full_flush;
     logic res_squashed;
     logic res_ok;
@@ -306,6 +317,7 @@ module dsc_ckpt
 
     assign r1_here = r1_go && r1_thread == thread_t'(t);
     assign record_here = record_go_q && record_thread_q == thread_t'(t);
+    assign capture_here = record_thread_q == thread_t'(t);
     assign full_flush = flush.valid[t] && flush.all[t];
     assign res_ckpt = resolve.res[t].ckpt;
     assign res_mispredict = resolve.res[t].mispredict;
@@ -442,12 +454,18 @@ module dsc_ckpt
       always_ff @(posedge clk) begin
         if (take[0]) begin
           map_q[t][c]   <= ckpt.snap[0];
-          heads_q[t][c] <= capture_heads[0];
           trace_q[t][c] <= bundle.trace;
         end else if (take[1]) begin
           map_q[t][c]   <= ckpt.snap[1];
-          heads_q[t][c] <= capture_heads[1];
           trace_q[t][c] <= bundle.trace;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (capture_here && capture_q[0] && capture_id_q[0] == ckpt_id_t'(c)) begin
+          heads_q[t][c] <= capture_heads_q[0];
+        end else if (capture_here && capture_q[1] && capture_id_q[1] == ckpt_id_t'(c)) begin
+          heads_q[t][c] <= capture_heads_q[1];
         end
       end
 
