@@ -45,10 +45,12 @@ module dsc_tfill_encode
     return 4'b1111 << closed;
   endfunction
 
-  // A branch or jal immediate counts halfwords
+  // A branch or jal immediate counts halfwords and never sets upper
+  // verilator lint_off UNUSEDSIGNAL
   function automatic pc_t branch_target(pc_t pc, uimm_t imm);
     return pc + pc_t'({{(PcWidth - 21) {imm.value[19]}}, imm.value, 1'b0});
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   // ===========================================================================
   // State

@@ -91,10 +91,10 @@ module dsc_tsel_queue
   typedef pc_block_t [TraceSegments-1:0] segment_next_t;
 
   // Segment bases one 64-byte block on, shared by every lane of the line
-  function automatic segment_next_t segment_next(tline_t tl);
+  function automatic segment_next_t segment_next(pc_t [TraceSegments-1:0] seg_base);
     segment_next_t next;
     for (int g = 0; g < TraceSegments; g++) begin
-      next[g] = tl.head.seg_base[g][PcWidth-1:6] + 1'b1;
+      next[g] = seg_base[g][PcWidth-1:6] + 1'b1;
     end
     return next;
   endfunction
@@ -280,8 +280,8 @@ module dsc_tsel_queue
   segment_next_t first_next;
   segment_next_t second_next;
 
-  assign first_next    = segment_next(first_line);
-  assign second_next   = segment_next(second_line);
+  assign first_next    = segment_next(first_line.head.seg_base);
+  assign second_next   = segment_next(second_line.head.seg_base);
   assign first_group   = group_t'(first.payload[GroupBits-1:0]);
   assign first_left    = first.count - first_used;
   assign second_usable = second_valid && second.trace && first.trace;
@@ -386,31 +386,6 @@ module dsc_tsel_queue
     pops = {1'b0, pop_first} + {1'b0, pop_second};
   end
 
-  logic       [EntryWidth:0] count_kept;
-  logic       [EntryWidth:0] count_taken;
-  entry_idx_t                head_taken;
-  logic       [         4:0] used_taken;
-
-  assign count_kept  = count + {{EntryWidth{1'b0}}, line_in || group_in};
-  assign count_taken = count_kept - {{(EntryWidth - 1) {1'b0}}, pops};
-
-  always_comb begin
-    case (pops)
-      2'd0: begin
-        head_taken = head;
-        used_taken = first_used + taken_first;
-      end
-      2'd1: begin
-        head_taken = next_idx(head);
-        used_taken = taken_second;
-      end
-      default: begin
-        head_taken = next_idx(next_idx(head));
-        used_taken = '0;
-      end
-    endcase
-  end
-
   logic   write_en;
   logic   group_in;
   entry_t write_entry;
@@ -460,6 +435,31 @@ module dsc_tsel_queue
     end
 
     assign entry[e] = data;
+  end
+
+  logic       [EntryWidth:0] count_kept;
+  logic       [EntryWidth:0] count_taken;
+  entry_idx_t                head_taken;
+  logic       [         4:0] used_taken;
+
+  assign count_kept  = count + {{EntryWidth{1'b0}}, line_in || group_in};
+  assign count_taken = count_kept - {{(EntryWidth - 1) {1'b0}}, pops};
+
+  always_comb begin
+    case (pops)
+      2'd0: begin
+        head_taken = head;
+        used_taken = first_used + taken_first;
+      end
+      2'd1: begin
+        head_taken = next_idx(head);
+        used_taken = taken_second;
+      end
+      default: begin
+        head_taken = next_idx(next_idx(head));
+        used_taken = '0;
+      end
+    endcase
   end
 
   always_ff @(posedge clk) begin

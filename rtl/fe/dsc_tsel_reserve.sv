@@ -183,8 +183,8 @@ module dsc_tsel_reserve
     return below;
   endfunction
 
-  function automatic logic fits_therm(therm_t count, therm_t below, budget_t budget);
-    return !budget[9] && ((count & below) == '0);
+  function automatic logic fits_therm(therm_t count, therm_t below, logic overdrawn);
+    return !overdrawn && ((count & below) == '0);
   endfunction
 
   function automatic therm_t therm_step(therm_t count, logic flag);
@@ -267,12 +267,10 @@ module dsc_tsel_reserve
       };
     end
 
-    always_comb begin
-      for (int n = 0; n < Needs; n++) begin
-        count[0][n] = therm_step('0, flag[0][n]);
-        for (int k = 1; k < BundleWidth; k++) begin
-          count[k][n] = therm_step(count[k-1][n], flag[k][n]);
-        end
+    for (genvar n = 0; n < Needs; n++) begin : g_count
+      assign count[0][n] = therm_step('0, flag[0][n]);
+      for (genvar k = 1; k < BundleWidth; k++) begin : g_lane
+        assign count[k][n] = therm_step(count[k-1][n], flag[k][n]);
       end
     end
 
@@ -291,7 +289,7 @@ module dsc_tsel_reserve
           && (rows_own + rows_other <= amount_t'(avail_if.rows_free));
       assign sched_ok = (amount_t'(avail_if.sched_used[t]) + uops <= sched_cap);
       for (genvar n = 0; n < Needs; n++) begin : g_room
-        assign room[n] = fits_therm(count[k][n], below[n], budget[n]);
+        assign room[n] = fits_therm(count[k][n], below[n], budget[n][9]);
       end
 
       assign fits_size[k] = rob_ok && sched_ok && (room == '1);
