@@ -139,7 +139,10 @@ A register reference (``areg_ref_t``, 7 bits) holds a valid bit, an FP flag and
 a 5-bit register number. x0 is never renamed, and a destination x0 allocates
 nothing. How a source x0 reaches the issue ports is given in the Dschubba-SMT
 Interface Specification, section 2.3. The immediate value is sign-extended from
-20 bits and shifted left by 12 when the upper flag is set. The engine interprets
+20 bits and shifted left by 12 when the upper flag is set. On ``FuBr`` and
+``FuJal`` the value counts halfwords, so that the target is the uop's PC plus
+twice the value. This covers every branch and jal offset of RV64GC, up to
+1 MiB each way. The engine interprets
 ``op`` only for ``FuSys``, whose operations are fence (0), fence.i (1),
 sfence.vma (2), ecall (3), ebreak (4), mret (5), wfi (6) and sret (7). Other
 operation codes are agreed between the decoder and the execution cluster and
@@ -275,7 +278,7 @@ spare           37:0      Written as zero
 Header fields that the trace does not use, such as the exit slots beyond its
 branch count and the bases of absent segments, are zero. When the trace ends in
 a taken conditional branch or a direct jump, ``next_pc`` is that uop's PC plus
-its sign-extended immediate, shifted left by 12 when ``upper`` is set.
+twice its sign-extended immediate value.
 Otherwise it is the last uop's PC plus 2 for a compressed instruction or 4,
 also when the trace ends in an indirect jump.
 
@@ -460,8 +463,11 @@ never stalls on a resource, and one thread without resources never blocks the
 other. A cap counts the thread's own held rows or entries, and a bundle is
 selected only when that count plus the bundle stays at or below the cap. A cap
 write takes effect from the next cycle. Because only whole bundles are selected,
-a cap too small for a full bundle stops the thread from being selected
-(Dschubba-SMT Interface Specification, section 4.2).
+a ROB cap below 3 rows is taken as 3 and a scheduler cap below 6 entries as 6.
+A thread's tail row is held until its last column is written, and a full
+bundle beside a tail row with one free slot needs two more rows, so these
+floors let a drained thread always take its next bundle (Dschubba-SMT
+Interface Specification, section 4.2).
 
 ========
 6 Rename
@@ -552,6 +558,12 @@ A trace checkpoint holds the following:
 * the line's last-writer masks and exit positions.
 
 A decode-group checkpoint holds the map after the group's writes and the heads.
+
+The map is written into the checkpoint at the end of R1. The heads, the slot
+record and the exit positions are written one cycle later, from a register
+that R1's flush and repair kill has already reached. No resolution can name a
+bundle's checkpoint before its uops have been dispatched, so no repair reads
+these entries before they are written.
 
 A trace checkpoint covers the trace's conditional branches and a trace-ending
 indirect jump. A decode-group checkpoint covers the group's control transfer.
