@@ -129,7 +129,8 @@ void Neighborhood::drive_cluster(PinsIn &in) {
     load_outcome_[k].erase(it);
     if (!e->live) continue;
     in.ld_resp_valid[k] = true;
-    in.ld_resp[k] = LoadHit;
+    in.ld_resp[k] = e->outcome;
+    replay_outcome(e);
     report_done(e);
   }
 
@@ -172,6 +173,9 @@ void Neighborhood::drive_cluster(PinsIn &in) {
       u->mispredicted = r.mispredict;
       u->resolved_target = e->result.next_pc;
       threads_[k].resolutions++;
+      if (r.mispredict && u->trace && u->replayed_by_miss && cycle_ == e->select + ResolveMinLat) {
+        replay_[k].replay_branch++;
+      }
       if (r.mispredict) {
         mispredicts[k] = true;
         threads_[k].last_mispredict = u;
@@ -192,19 +196,9 @@ void Neighborhood::drive_cluster(PinsIn &in) {
   }
 
   // credits of freed LSQ entries
-  for (ThreadState &t : threads_) {
-    unsigned loads = 0;
-    while (loads < 2 && !t.load_returns.empty() && t.load_returns.front() <= cycle_) {
-      t.load_returns.pop_front();
-      t.loads_out--;
-      loads++;
-    }
-    in.load_credit_return[t.thread] = loads;
-    if (!t.store_returns.empty() && t.store_returns.front() <= cycle_) {
-      t.store_returns.pop_front();
-      t.stores_out--;
-      in.store_credit_return[t.thread] = true;
-    }
+  for (unsigned k = 0; k < NumThreads; k++) {
+    in.load_credit_return[k] = lsq_.load_returns(k, cycle_);
+    in.store_credit_return[k] = lsq_.store_return(k, cycle_);
   }
 }
 
@@ -318,7 +312,9 @@ void Neighborhood::issue(const Issue &s, unsigned port) {
   e->cause = r.cause;
   e->tval = r.tval;
 
-  if (u->path.correct && clean_path(t, u)) {
+  // A uop that reads a missed or conflicted load's wrong value computes with
+  // it, and the cancel drops it before any report.
+  if (u->path.correct && clean_path(t, u) && !doomed(s.poison)) {
     const IssStep &step = oracle_step(t, u->path.oracle);
     if (step.trapped) {
       if ((s.uop.fu == Fu::Load || s.uop.fu == Fu::Store) && step.cause != CauseIllegal && r.address != step.tval &&
@@ -393,6 +389,7 @@ void Neighborhood::issue(const Issue &s, unsigned port) {
   u->value_written = false;
   schedule_reports(e);
   executing_.push_back(e);
+  replay_issue(e);
 }
 
 void Neighborhood::schedule_reports(const ExecPtr &e) {
@@ -421,12 +418,30 @@ void Neighborhood::schedule_reports(const ExecPtr &e) {
       broadcast(t + LatMul - 1);
       fixed(e->port, t + CompleteMinLat);
       break;
-    case Fu::Load:
-      broadcast(t + LatLoad - 1);
+    case Fu::Load: {
+      // A load that misses or conflicts broadcasts a wrong value, so that a
+      // consumer escaping its cancel diverges from the simulator.
+      e->outcome = lsq_.outcome(e->issue.thread, e->uop->conflicts);
+      if (e->outcome == LoadHit) {
+        broadcast(t + LatLoad - 1);
+      } else if (e->writes) {
+        prf_writes_.push_back(PrfWrite{t + LatLoad - 1, index, ~e->value ^ 0x5a5a5a5a5a5a5a5aull, e});
+      }
       load_outcome_[e->port - PortLd0][t + LoadOutcomeLat] = e;
       e->reports++;
-      fixed(e->port, t + CompLatLoad);
+      if (e->outcome == LoadHit) {
+        fixed(e->port, t + CompLatLoad);
+      } else if (e->outcome == LoadMiss) {
+        uint64_t fill = t + lsq_.miss_latency();
+        if (e->writes) {
+          late_wakes_.push_back(Report{fill, e});
+          e->reports++;
+        }
+        lsq_completions_.push_back(Report{fill, e});
+        e->reports++;
+      }
       break;
+    }
     case Fu::Store: fixed(e->port, t + CompleteMinLat); break;
     case Fu::Fpu:
       broadcast(t + LatFpu - 1);
@@ -488,10 +503,12 @@ void Neighborhood::apply_prf_writes() {
 
 void Neighborhood::observe_poison(uint32_t clear, uint32_t cancel, const PinsIn &in) {
   if (clear & cancel) fail(-1, "poison bits %04x both cleared and cancelled", clear & cancel);
+  replay_masks(clear, cancel);
   if (cancel) {
     for (const ExecPtr &e : executing_) {
       if (!e->live || !(e->poison & cancel)) continue;
       e->live = false;
+      replay_drop(e, cancel);
       DynPtr u = e->uop;
       u->executing = false;
       u->value_written = false;
@@ -523,7 +540,9 @@ bool Neighborhood::clean_path(const ThreadState &t, const DynPtr &u) const {
 
 void Neighborhood::drop_exec_of(const DynPtr &u) {
   for (const ExecPtr &e : executing_) {
-    if (e->uop == u) e->live = false;
+    if (e->uop != u) continue;
+    e->live = false;
+    release_bit(e);
   }
   u->executing = false;
 }

@@ -27,6 +27,9 @@ const char *usage_text() {
          "  --seed N             random seed (default 1)\n"
          "  --mispredict P       wrong-path rate per conditional branch and indirect jump\n"
          "  --l1miss P           load miss rate\n"
+         "  --l1miss0 P          load miss rate of thread 0 alone\n"
+         "  --l1miss1 P          load miss rate of thread 1 alone\n"
+         "  --bank-conflict P    load bank-conflict rate (default 0.02 with misses, else 0)\n"
          "  --stall P            random harness timing: bubbles and late reports\n"
          "  --decode-only        never request traces, deliver every block by the decode port\n"
          "  --trace-off          clear the trace-path enable, so every request must miss\n"
@@ -41,12 +44,35 @@ const char *usage_text() {
          "  --measure-cycles N   freeze the counters N cycles later\n"
          "  --rob-cap0 N         ROB cap of thread 0 in rows, written at the start\n"
          "  --sched-cap0 N       scheduler cap of thread 0 in entries, written at the start\n"
+         "  --replay-threshold N replay threshold register, written at the start\n"
+         "  --replay-window N    replay window register, written at the start (0 disables demotion)\n"
          "  --expect-rename-rate X     fail below X uops renamed per cycle\n"
          "  --expect-map-reads X       fail above X map reads per trace uop\n"
          "  --expect-repair-latency X  fail above X cycles per repair, or without repairs\n"
+         "  --expect-shadow-dispatch   fail unless a memory uop is dispatched in a missed load's shadow\n"
+         "  --expect-shadow-broadcast  fail unless a cancel kills a multiply or FPU result reserved past it\n"
+         "  --expect-replay-branch     fail unless a replayed trace branch mispredicts at the minimum latency\n"
+         "  --expect-demotion          fail unless a thread is demoted by the replay throttle\n"
+         "  --min-cycles N             fail when the run is shorter than N cycles\n"
          "  --log-front-end      print every trace request, response, install notice and flush\n"
          "  --quiet              print only failures and the summary\n";
 }
+
+// Per-thread miss rates default to --l1miss, and conflicts come with misses
+void resolve_load_rates(Options &o) {
+  for (double &miss : o.l1miss_thread) {
+    if (miss < 0.0) miss = o.l1miss;
+  }
+  bool misses = o.l1miss_thread[0] > 0.0 || o.l1miss_thread[1] > 0.0;
+  if (o.bank_conflict < 0.0) o.bank_conflict = misses ? 0.02 : 0.0;
+}
+
+namespace {
+Options with_load_rates(Options o) {
+  resolve_load_rates(o);
+  return o;
+}
+}  // namespace
 
 bool parse_options(int argc, char **argv, Options &o, std::string &message) {
   for (int i = 1; i < argc; i++) {
@@ -64,6 +90,16 @@ bool parse_options(int argc, char **argv, Options &o, std::string &message) {
       else if (a == "--seed") o.seed = std::stoull(value("--seed"));
       else if (a == "--mispredict") o.mispredict = std::stod(value("--mispredict"));
       else if (a == "--l1miss") o.l1miss = std::stod(value("--l1miss"));
+      else if (a == "--l1miss0") o.l1miss_thread[0] = std::stod(value("--l1miss0"));
+      else if (a == "--l1miss1") o.l1miss_thread[1] = std::stod(value("--l1miss1"));
+      else if (a == "--bank-conflict") o.bank_conflict = std::stod(value("--bank-conflict"));
+      else if (a == "--replay-threshold") o.replay_threshold = std::stoll(value("--replay-threshold"));
+      else if (a == "--replay-window") o.replay_window = std::stoll(value("--replay-window"));
+      else if (a == "--expect-shadow-dispatch") o.expect_shadow_dispatch = true;
+      else if (a == "--expect-shadow-broadcast") o.expect_shadow_broadcast = true;
+      else if (a == "--expect-replay-branch") o.expect_replay_branch = true;
+      else if (a == "--expect-demotion") o.expect_demotion = true;
+      else if (a == "--min-cycles") o.min_cycles = std::stoull(value("--min-cycles"));
       else if (a == "--stall") o.stall = std::stod(value("--stall"));
       else if (a == "--decode-only") o.decode_only = true;
       else if (a == "--trace-off") o.trace_off = true;
@@ -97,8 +133,15 @@ bool parse_options(int argc, char **argv, Options &o, std::string &message) {
     return false;
   }
   auto rate = [](double p) { return p >= 0.0 && p <= 1.0; };
-  if (!rate(o.mispredict) || !rate(o.l1miss) || !rate(o.stall)) {
-    message = "rates lie between 0 and 1";
+  resolve_load_rates(o);
+  bool rates = rate(o.mispredict) && rate(o.l1miss) && rate(o.stall) && rate(o.bank_conflict);
+  for (double miss : o.l1miss_thread) rates &= rate(miss) && rate(miss + o.bank_conflict);
+  if (!rates) {
+    message = "rates lie between 0 and 1, and a miss and a conflict rate together too";
+    return false;
+  }
+  if (o.replay_threshold > 0xffff || o.replay_window > 0xffff) {
+    message = "the replay threshold and window are 16-bit fields";
     return false;
   }
   if (o.reset_cycles == 0) o.reset_cycles = 1;
@@ -111,7 +154,10 @@ bool parse_options(int argc, char **argv, Options &o, std::string &message) {
 // ---------------------------------------------------------------------------
 
 Neighborhood::Neighborhood(Engine &engine, const Options &options)
-    : engine_(engine), options_(options), random_(options.seed) {
+    : engine_(engine),
+      options_(with_load_rates(options)),
+      random_(options.seed),
+      lsq_(options.seed, options_.l1miss_thread, options_.bank_conflict) {
   trace_ports_ = engine.has_trace_ports();
   use_traces_ = trace_ports_ && !options.decode_only && !options.trace_off;
   tag_owner_.fill(0);
@@ -185,6 +231,7 @@ void Neighborhood::cycle() {
   PinsOut out;
   engine_.sample(out);
   observe(in, out);
+  track_throttle();
   engine_.clock_edge();
   cycle_++;
   track_repairs();
@@ -347,11 +394,6 @@ void Neighborhood::check_reset_outputs(const PinsOut &out) {
 void Neighborhood::reset_neighborhood() {
   for (ThreadState &t : threads_) {
     if (t.active) squash_all(t);
-    t.loads_out = 0;
-    t.stores_out = 0;
-    t.load_returns.clear();
-    t.store_returns.clear();
-    t.lsq_entries.clear();
     t.expect_full_flush = false;
     t.last_mispredict.reset();
     t.last_mispredict_cycle = UINT64_MAX;
@@ -388,6 +430,7 @@ void Neighborhood::reset_neighborhood() {
   executing_.clear();
   presented_resolution_.fill(nullptr);
   presented_completions_.clear();
+  reset_replay();
   request_pending_ = false;
 }
 
@@ -631,6 +674,13 @@ int Neighborhood::run() {
   }
   if (options_.rob_cap0) apb_write(DSC_REG_ROB_CAP0, options_.rob_cap0);
   if (options_.sched_cap0) apb_write(DSC_REG_SCHED_CAP0, options_.sched_cap0);
+  if (options_.replay_threshold >= 0 || options_.replay_window >= 0) {
+    unsigned threshold = options_.replay_threshold >= 0 ? options_.replay_threshold : DSC_REPLAY_THR_RESET;
+    unsigned window = options_.replay_window >= 0 ? options_.replay_window : DSC_REPLAY_WIN_RESET;
+    apb_write(DSC_REG_REPLAY_THR, threshold);
+    apb_write(DSC_REG_REPLAY_WIN, window);
+    throttle_write(threshold, window);
+  }
   apb_write(DSC_REG_COUNT_CTRL, DSC_COUNT_CTRL_CLEAR);
   for (ThreadState &t : threads_) t.last_commit_cycle = cycle_;
   front_end_enabled_ = true;
@@ -676,6 +726,7 @@ int Neighborhood::run() {
       presetn_ = false;
       presetn_pulsed_ = true;
       preset_end = cycle_ + options_.reset_cycles;
+      throttle_write(DSC_REPLAY_THR_RESET, DSC_REPLAY_WIN_RESET);
       preset_probe.address = DSC_REG_DECODE_HYST;
       apb_queue_.push_back(&preset_probe);
       check("presetn alone in mid-traffic");
@@ -734,14 +785,18 @@ int Neighborhood::run() {
 
   front_end_enabled_ = false;
   uint64_t cycles = cycle_ - start;
-  if (!stop_ || stop_reason_ != "too many errors") report_counters();
+  run_cycles_ = cycles;
+  if (!stop_ || stop_reason_ != "too many errors") {
+    report_counters();
+    report_replays();
+  }
 
   // Thread results
   std::printf("Run of %" PRIu64 " cycles%s%s\n", cycles, stop_ ? ", stopped by " : "",
               stop_ ? stop_reason_.c_str() : "");
-  if (options_.l1miss > 0.0) {
-    std::printf("  --l1miss %.3f accepted: misses not yet enabled (load miss and replay not yet built)\n",
-                options_.l1miss);
+  if (lsq_.misses()) {
+    std::printf("  load misses %.3f and %.3f, bank conflicts %.3f\n", options_.l1miss_thread[0],
+                options_.l1miss_thread[1], options_.bank_conflict);
   }
   for (ThreadState &t : threads_) {
     if (!t.active) continue;

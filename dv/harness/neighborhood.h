@@ -18,6 +18,7 @@
 #include <vector>
 
 #include "engine_ports.h"
+#include "lsq.h"
 #include "rv_exec.h"
 #include "rv_iss.h"
 #include "thread_program.h"
@@ -35,6 +36,10 @@ struct Options {
   uint64_t seed = 1;
   double mispredict = 0.0;
   double l1miss = 0.0;
+  std::array<double, NumThreads> l1miss_thread{-1.0, -1.0};
+  double bank_conflict = -1.0;
+  int64_t replay_threshold = -1;
+  int64_t replay_window = -1;
   double stall = 0.0;
   bool decode_only = false;
   bool branchy = false;
@@ -55,7 +60,14 @@ struct Options {
   double expect_rename_rate = 0.0;
   double expect_map_reads = 0.0;
   double expect_repair_latency = 0.0;
+  bool expect_shadow_dispatch = false;
+  bool expect_shadow_broadcast = false;
+  bool expect_replay_branch = false;
+  bool expect_demotion = false;
+  uint64_t min_cycles = 0;
 };
+
+void resolve_load_rates(Options &options);
 
 // Parses the command line; returns false with a message on a bad option
 bool parse_options(int argc, char **argv, Options &options, std::string &message);
@@ -74,6 +86,8 @@ struct PathInstr {
   uint64_t oracle = 0;
   uint64_t pred_next = 0;
 };
+
+struct Exec;
 
 struct DynUop {
   uint64_t serial = 0;
@@ -97,6 +111,17 @@ struct DynUop {
   bool lsq_allocated = false;
   unsigned issues = 0;
   uint64_t last_select = 0;
+  bool dispatch_known = false;
+  uint64_t dispatch_cycle = 0;
+
+  // replay
+  unsigned conflicts = 0;
+  bool replay_pending = false;
+  uint64_t cancel_cycle = 0;
+  bool replayed = false;
+  bool replayed_by_miss = false;
+  bool shadow_counted = false;
+  std::vector<std::weak_ptr<Exec>> load_issues;
 
   // execution state
   bool executing = false;
@@ -127,6 +152,9 @@ struct Exec {
   bool finished = false;
   bool woken = false;
   unsigned reports = 0;
+  LoadOutcome outcome = LoadHit;
+  bool outcome_presented = false;
+  uint32_t shadow_bits = 0;
   ExecResult result;
   uint64_t value = 0;
   bool writes = false;
@@ -215,13 +243,6 @@ struct ThreadState {
   DynPtr last_mispredict;
   uint64_t last_mispredict_cycle = UINT64_MAX;
 
-  // LSQ
-  unsigned loads_out = 0;
-  unsigned stores_out = 0;
-  std::deque<uint64_t> load_returns;
-  std::deque<uint64_t> store_returns;
-  std::vector<std::pair<LsqAlloc, DynPtr>> lsq_entries;
-
   // statistics
   uint64_t lookups = 0;
   uint64_t hits = 0;
@@ -274,6 +295,18 @@ class Neighborhood {
   void schedule_reports(const ExecPtr &exec);
   void drop_exec_of(const DynPtr &uop);
   bool clean_path(const ThreadState &t, const DynPtr &uop) const;
+
+  // load replay
+  void replay_issue(const ExecPtr &exec);
+  void replay_outcome(const ExecPtr &exec);
+  void replay_masks(uint32_t clear, uint32_t cancel);
+  void replay_drop(const ExecPtr &exec, uint32_t cancel);
+  void release_bit(const ExecPtr &exec);
+  bool doomed(uint32_t poison) const;
+  void throttle_write(unsigned threshold, unsigned window);
+  void track_throttle();
+  void reset_replay();
+  void report_replays();
 
   // reference model
   DynPtr match_age(ThreadState &t, unsigned age, const Uop *uop, unsigned fetch_id, int memory_kind);
@@ -386,6 +419,37 @@ class Neighborhood {
   std::vector<ExecPtr> executing_;
   std::array<ExecPtr, NumThreads> presented_resolution_{};
   std::vector<ExecPtr> presented_completions_;
+
+  // load-store queue and poison bits
+  struct PoisonBit {
+    bool held = false;
+    ExecPtr load;
+    uint64_t select = 0;
+    uint64_t free_from = 0;
+  };
+  struct ShadowDispatch {
+    unsigned thread = 0;
+    ExecPtr load;
+  };
+  LoadStoreQueue lsq_;
+  std::array<PoisonBit, PoisonWidth> bits_{};
+  std::vector<ExecPtr> outcomes_now_;
+  std::vector<ExecPtr> outcomes_last_;
+  std::vector<ShadowDispatch> shadow_dispatches_;
+  std::array<ReplayStats, NumThreads> replay_{};
+  std::array<std::string, NumThreads> reissue_worst_{};
+  uint64_t run_cycles_ = 0;
+
+  // replay throttle model
+  unsigned throttle_threshold_ = DSC_REPLAY_THR_RESET;
+  unsigned throttle_window_ = DSC_REPLAY_WIN_RESET;
+  bool throttle_pending_ = false;
+  unsigned throttle_next_threshold_ = 0;
+  unsigned throttle_next_window_ = 0;
+  uint64_t throttle_start_ = 0;
+  std::array<uint64_t, NumThreads> throttle_count_{};
+  std::array<bool, NumThreads> throttle_demoted_{};
+  std::array<std::vector<std::pair<uint64_t, uint64_t>>, NumThreads> demotions_{};
 
   // repair samples, whose counter reads wait in the APB queue
   std::deque<RepairSample> repair_samples_;

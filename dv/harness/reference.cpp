@@ -197,23 +197,12 @@ void Neighborhood::observe_lsq(const PinsOut &out) {
       u->lsq_allocated = true;
       u->rob_known = true;
       u->rob_id = a.rob_id;
+      u->dispatch_known = true;
+      u->dispatch_cycle = cycle_;
     }
-    if (a.store) {
-      if (++t.stores_out > StoreCredits) fail(t.thread, "store allocation beyond the 16 credits");
-    } else {
-      if (++t.loads_out > LoadCredits) fail(t.thread, "load allocation beyond the 24 credits");
-    }
-    t.lsq_entries.push_back({a, u});
-  }
-}
-
-// LSQ entry of a committed or squashed uop frees its credit
-static void release_lsq(ThreadState &t, const DynPtr &u, uint64_t when) {
-  for (auto it = t.lsq_entries.begin(); it != t.lsq_entries.end(); ++it) {
-    if (it->second == u) {
-      (it->first.store ? t.store_returns : t.load_returns).push_back(when);
-      t.lsq_entries.erase(it);
-      return;
+    if (!lsq_.allocate(a, u)) {
+      fail(t.thread, "%s allocation beyond the %d credits", a.store ? "store" : "load",
+           a.store ? StoreCredits : LoadCredits);
     }
   }
 }
@@ -337,7 +326,7 @@ void Neighborhood::commit_one(ThreadState &t, const CommitLane &lane) {
   if (step.store && step.exec.size) t.program->memory().write(step.address, step.exec.size, step.store_value);
 
   std::uniform_int_distribution<unsigned> delay(1, options_.stall > 0.0 ? 8 : 1);
-  release_lsq(t, u, cycle_ + delay(random_));
+  lsq_.release(t.thread, u, cycle_ + delay(random_));
 
   if (serializing(u->path.uop.fu)) {
     t.expect_full_flush = true;
@@ -379,7 +368,7 @@ void Neighborhood::squash_uop(ThreadState &t, const DynPtr &u) {
   drop_exec_of(u);
   if (u->dst_known && tag_owner_[u->dst_tag.tag.index()] == u->serial) tag_owner_[u->dst_tag.tag.index()] = 0;
   std::uniform_int_distribution<unsigned> delay(1, options_.stall > 0.0 ? 8 : 1);
-  release_lsq(t, u, cycle_ + delay(random_));
+  lsq_.release(t.thread, u, cycle_ + delay(random_));
 }
 
 void Neighborhood::squash_all(ThreadState &t) {

@@ -70,6 +70,11 @@ void EngineDouble::flush_thread(unsigned t) {
   s.outstanding = false;
   s.response = false;
   s.capture.clear();
+
+  // a squashed load's bit is freed without a clear
+  clears_.erase(std::remove_if(clears_.begin(), clears_.end(),
+                               [&](const Clear &c) { return c.thread == t && c.cycle > cycle_; }),
+                clears_.end());
 }
 
 // Blocks of committed decode-path uops become traces
@@ -270,14 +275,15 @@ void EngineDouble::sample(PinsOut &out) {
       out.iss[port] = e.issue;
       if (fu == Fu::Load) {
         out.iss[port].load_bit_valid = true;
-        out.iss[port].load_bit = next_bit_ % PoisonWidth;
+        unsigned k = port - PortLd0;
+        out.iss[port].load_bit = k * (PoisonWidth / NumLoadPorts) + next_bit_[k] % (PoisonWidth / NumLoadPorts);
       }
       break;
     }
   }
 
-  for (const auto &c : clears_) {
-    if (c.first == cycle_) out.poison_clear |= 1u << c.second;
+  for (const Clear &c : clears_) {
+    if (c.cycle == cycle_) out.poison_clear |= 1u << c.bit;
   }
 
   // one thread's memory uops a cycle, each on the lane of its age distance
@@ -489,13 +495,13 @@ void EngineDouble::clock_edge() {
         ready_cycle_[index] = cycle_ + latency - 1;
       }
       if (e.issue.uop.fu == Fu::Load) {
-        clears_.push_back({cycle_ + 6, next_bit_ % PoisonWidth});
-        next_bit_++;
+        clears_.push_back(Clear{cycle_ + 6, s.load_bit, s.thread});
+        next_bit_[s.load_bit / (PoisonWidth / NumLoadPorts)]++;
       }
       break;
     }
   }
-  clears_.erase(std::remove_if(clears_.begin(), clears_.end(), [&](const auto &c) { return c.first <= cycle_; }),
+  clears_.erase(std::remove_if(clears_.begin(), clears_.end(), [&](const Clear &c) { return c.cycle <= cycle_; }),
                 clears_.end());
 
   // trace requests: every request misses

@@ -93,8 +93,13 @@ class EngineDouble : public Engine {
   std::array<bool, NumTags> ready_{};
   std::array<uint64_t, NumTags> ready_cycle_{};
   std::vector<std::pair<uint64_t, unsigned>> broadcasts_;
-  std::vector<std::pair<uint64_t, unsigned>> clears_;
-  unsigned next_bit_ = 0;
+  struct Clear {
+    uint64_t cycle;
+    unsigned bit;
+    unsigned thread;
+  };
+  std::vector<Clear> clears_;
+  std::array<unsigned, NumLoadPorts> next_bit_{};
   unsigned commit_turn_ = 0;
   std::array<uint32_t, 16> regs_{};
   std::array<std::array<uint64_t, 14>, NumThreads> counters_{};
