@@ -24,8 +24,8 @@ RISCV_CRT0      := $(CASES_DIR)/crt0.S
 RISCV_COMMON    := $(RISCV_CRT0) $(CASES_DIR)/link.ld $(CASES_DIR)/test.h
 
 LOOP_BODIES     := 5 9 13 16 24
-C_PROGRAMS      := qsort sha fp branchy
-ASM_PROGRAMS    := trap fencei rvc
+C_PROGRAMS      := qsort sha fp branchy chase
+ASM_PROGRAMS    := trap fencei rvc shadow
 HARNESS_ELFS    := $(addprefix $(HARNESS_PROGS)/,$(addsuffix .elf,$(C_PROGRAMS) $(ASM_PROGRAMS))) \
                    $(foreach body,$(LOOP_BODIES),$(HARNESS_PROGS)/loop$(body).elf)
 

@@ -70,6 +70,55 @@ $(eval $(call top_suite,repair,--t0 $(P)/loop16.elf --t1 $(P)/qsort.elf --spike 
 endif
 
 # -----------------------------------------------------------------------------
+# Load misses, bank conflicts and selective replay
+# -----------------------------------------------------------------------------
+
+# the customer's command line, and the same without wrong paths
+$(eval $(call top_suite,lsq-customer,--t0 $(P)/qsort.elf --t1 $(P)/sha.elf --seed 7 --mispredict 0.06 --l1miss 0.10 --spike,7))
+$(eval $(call top_suite,lsq-exact,--t0 $(P)/qsort.elf --t1 $(P)/sha.elf --seed 7 --mispredict 0 --l1miss 0.10 --spike,7))
+
+# fixed seeds mixing miss, conflict and wrong-path rates
+$(eval $(call top_suite,replay-random-1,--t0 $(P)/qsort.elf --t1 $(P)/sha.elf --spike --seed 51 --mispredict 0 --l1miss 0.05,51))
+$(eval $(call top_suite,replay-random-2,--t0 $(P)/sha.elf --t1 $(P)/fp.elf --spike --seed 52 --mispredict 0 --l1miss 0.15 --bank-conflict 0.05 --stall 0.1,52))
+$(eval $(call top_suite,replay-random-3,--t0 $(P)/branchy.elf --t1 $(P)/qsort.elf --spike --seed 53 --mispredict 0 --l1miss 0.3 --bank-conflict 0.1,53))
+$(eval $(call top_suite,replay-random-4,--t0 $(P)/rvc.elf --t1 $(P)/qsort.elf --spike --seed 54 --mispredict 0.02 --l1miss 0.2,54))
+$(eval $(call top_suite,replay-random-5,--t0 $(P)/sha.elf --t1 $(P)/branchy.elf --spike --seed 55 --mispredict 0.06 --l1miss 0.1 --bank-conflict 0.05 --stall 0.2,55))
+$(eval $(call top_suite,replay-random-6,--t0 $(P)/qsort.elf --t1 $(P)/fp.elf --spike --seed 56 --mispredict 0.15 --l1miss 0.25 --bank-conflict 0.08,56))
+
+# pointer chasing in both threads, every step a load on the previous one
+$(eval $(call top_suite,replay-chase,--t0 $(P)/chase.elf --t1 $(P)/chase.elf --spike --seed 57 --mispredict 0 --l1miss 0.1 --min-cycles 100000,57))
+
+# consumers dispatched in a load's shadow, results reserved past its cancel
+$(eval $(call top_suite,replay-shadow,--t0 $(P)/shadow.elf --spike --seed 58 --mispredict 0 --l1miss 0.3 --expect-shadow-dispatch --expect-shadow-broadcast,58))
+
+# Thread 0 misses and thread 1 does not, once with a low replay threshold and
+# once with demotion off. Thread 1's issue rate is printed for both runs.
+TOP_THROTTLE := --t0 $(P)/chase.elf --t1 $(P)/sha.elf --spike --seed 60 --mispredict 0 --l1miss0 0.3 --l1miss1 0 \
+                --bank-conflict 0 --replay-threshold 8
+.PHONY: top-replay-throttle
+top-replay-throttle: top-locked-build
+	@mkdir -p $(TOP_RUN_DIR)
+	@status=0; \
+	  $(TOP_RUN) $(TOP_THROTTLE) --replay-window 256 --expect-demotion $(TOP_RANDOM_INIT) +verilator+seed+60 \
+	    > $(TOP_RUN_DIR)/replay-throttle-on.log 2>&1 || status=1; \
+	  $(TOP_RUN) $(TOP_THROTTLE) --replay-window 0 $(TOP_RANDOM_INIT) +verilator+seed+60 \
+	    > $(TOP_RUN_DIR)/replay-throttle-off.log 2>&1 || status=1; \
+	  for run in on off; do \
+	    log=$(TOP_RUN_DIR)/replay-throttle-$$run.log; grep -E '^(ERROR|FAIL)' $$log | head -10; \
+	    awk -v run=$$run '/replays \(CntReplays\)/ { replays = $$3 } /demotion cycles/ { demoted = $$4 } \
+	      /active issue rate/ { rate = $$5 } \
+	      END { printf "throttle %-3s thread 0 replays %s, demotion cycles %s; thread 1 issues %s uops a cycle\n", \
+	            run, replays, demoted, rate }' $$log; \
+	  done; \
+	  tail -n 1 $(TOP_RUN_DIR)/replay-throttle-on.log; exit $$status
+TOP_SUITES += top-replay-throttle
+
+ifeq ($(VARIANT),smt2)
+# a missed load's replay chain holding a trace branch that then mispredicts
+$(eval $(call top_suite,replay-branch,--t0 $(P)/chase.elf --t1 $(P)/qsort.elf --spike --seed 59 --mispredict 0.1 --l1miss 0.2 --expect-replay-branch,59))
+endif
+
+# -----------------------------------------------------------------------------
 # Registration
 # -----------------------------------------------------------------------------
 
