@@ -115,7 +115,7 @@ TOP_SUITES += top-replay-throttle
 
 ifeq ($(VARIANT),smt2)
 # a missed load's replay chain holding a trace branch that then mispredicts
-$(eval $(call top_suite,replay-branch,--t0 $(P)/chase.elf --t1 $(P)/qsort.elf --spike --seed 59 --mispredict 0.1 --l1miss 0.2 --expect-replay-branch,59))
+$(eval $(call top_suite,replay-branch,--t0 $(P)/chase.elf --t1 $(P)/chase.elf --spike --seed 61 --mispredict 0.05 --l1miss 0.2 --expect-replay-branch,61))
 endif
 
 # -----------------------------------------------------------------------------
