@@ -164,6 +164,10 @@ void Neighborhood::replay_issue(const ExecPtr &e) {
   // reissue delay, from the cancel and from operands ready again
   if (u->replay_pending) {
     u->replay_pending = false;
+    if (cycle_ < u->cancel_cycle) {
+      fail(s.thread, "%s reissued before the cancel of its conflict in cycle %" PRIu64, uop_text(u).c_str(),
+           u->cancel_cycle);
+    }
     uint64_t ready = u->cancel_cycle + 1;
     for (int i = 0; i < NumSrcs; i++) {
       if (s.src_tag[i].valid) ready = std::max(ready, prf_written_[s.src_tag[i].tag.index()] + 1);
@@ -171,7 +175,7 @@ void Neighborhood::replay_issue(const ExecPtr &e) {
     for (const auto &window : demotions_[s.thread]) {
       if (ready >= window.first && ready < window.second) ready = window.second;
     }
-    uint64_t raw = cycle_ - u->cancel_cycle;
+    uint64_t raw = cycle_ > u->cancel_cycle ? cycle_ - u->cancel_cycle : 0;
     uint64_t delay = cycle_ > ready ? cycle_ - ready : 0;
     stats.reissues++;
     stats.reissue_raw_max = std::max(stats.reissue_raw_max, raw);
@@ -197,6 +201,8 @@ void Neighborhood::replay_outcome(const ExecPtr &e) {
       stats.conflicts++;
       e->uop->conflicts++;
       e->uop->executing = false;
+      e->uop->replay_pending = true;
+      e->uop->cancel_cycle = cycle_ + 1;
       break;
   }
   if (e->outcome != LoadHit) throttle_count_[e->issue.thread]++;
@@ -224,10 +230,6 @@ void Neighborhood::replay_masks(uint32_t clear, uint32_t cancel) {
     if (e->outcome == LoadHit || !((cancel >> e->issue.load_bit) & 1)) continue;
     replay_[e->issue.thread].cancel_bits++;
     e->uop->value_written = false;
-    if (e->outcome == LoadConflict && !e->uop->squashed) {
-      e->uop->replay_pending = true;
-      e->uop->cancel_cycle = cycle_;
-    }
   }
   for (unsigned b = 0; b < PoisonWidth; b++) {
     if (((clear | cancel) >> b) & 1) bits_[b].free_from = std::min(bits_[b].free_from, cycle_ + 1);
