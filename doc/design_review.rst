@@ -21,25 +21,29 @@ No.   Failing case                                  Severity  Fix or reason for 
 ====  ============================================  ========  ============================================  ============================================
 1     A consumer dispatched after its load's        High      The ready table keeps the poison of the       Both replay protocol models (Dschubba-SMT
       speculative broadcast reads a plain ready               setting broadcast beside each ready bit, and  Engine Specification, section 13) fail
-      bit, carries no poison and escapes the                  dispatch copies it, also when dispatch meets  without the fix. Planned: top-level test
-      load's cancel. The missed load's own tag                the broadcast. A cancel marks busy every tag  with load misses whose consumers dispatch
-      also stays ready.                                       whose ready poison holds the bit, the load's  inside the shadow, and scheduler unit test
-                                                              own destination included.                     of dispatch meeting a speculative broadcast
-                                                                                                            and a cancel.
+      bit, carries no poison and escapes the                  dispatch copies it, also when dispatch meets  without the fix. Top-level replay-shadow
+      load's cancel. The missed load's own tag                the broadcast. A cancel marks busy every tag  suite, which counts memory uops dispatched
+      also stays ready.                                       whose ready poison holds the bit, the load's  in a missed load's shadow at the LSQ
+                                                              own destination included.                     allocation port. Unit tests dsc_disp stale
+                                                                                                            ready bit and sched_tb dispatch_bcast.
 2     A multiply selected at t+5 in a load's        High      A cancel also kills every broadcast reserved  The replay pipeline model fails without the
-      shadow has its broadcast reserved for t+7,              by a cancelled uop, including one due in the  fix. Planned: scheduler unit test of a
-      after the cancel in t+6, and wakes its                  cancel cycle.                                 cancel with a reserved long-latency
-      consumers although it was dropped.                                                                    broadcast pending, also due in the cancel
-                                                                                                            cycle.
+      shadow has its broadcast reserved for t+7,              by a cancelled uop, including one due in the  fix. Top-level replay-shadow suite, which
+      after the cancel in t+6, and wakes its                  cancel cycle.                                 counts multiply and FPU results reserved
+      consumers although it was dropped.                                                                    past the cancel and killed by it. Unit tests
+                                                                                                            dsc_sched multiply killed at t+6 and
+                                                                                                            sched_tb cancel_reserved.
 3     A branch in a load's shadow resolves on       High      A resolution carries the branch's poison and  Both replay protocol models fail without the
-      stale data. The engine repairs to a wrong               is dropped when it meets a cancel, and it     fix. Planned: top-level directed test of a
-      path, or frees a checkpoint that a later                comes no earlier than four cycles after       load miss feeding a branch that mispredicts
-      true mispredict needs.                                  select.                                       out of its trace, with the Spike comparison.
+      stale data. The engine repairs to a wrong               is dropped when it meets a cancel, and it     fix. Top-level replay-branch suite (smt2),
+      path, or frees a checkpoint that a later                comes no earlier than four cycles after       which counts replayed trace branches that
+      true mispredict needs.                                  select.                                       mispredict, with the Spike comparison. It
+                                                                                                            stops on the repair fault listed in the
+                                                                                                            known issues.
 4     A load selected in another load's shadow is   High      The bit of a load that is cancelled or        Both replay protocol models fail without the
-      dropped by the cancel and never gets an                 squashed is freed in that cycle, and the LSQ  fix. Planned: pointer-chasing random test
-      outcome, so its poison bit is never freed.              gives such a load no outcome and no           with misses over many thousands of cycles,
-      Pointer chasing leaks bits until no load can            completion.                                   and assertion that every bit returns within
-      issue.                                                                                                seven cycles.
+      dropped by the cancel and never gets an                 squashed is freed in that cycle, and the LSQ  fix. Top-level replay-chase suite, pointer
+      outcome, so its poison bit is never freed.              gives such a load no outcome and no           chasing with misses over more than 100,000
+      Pointer chasing leaks bits until no load can            completion.                                   cycles, and the harness check that no load
+      issue.                                                                                                is given a bit still held. Unit tests
+                                                                                                            dsc_sched and sched_tb pointer chasing.
 5     A checkpoint is freed twice, by a correct     High      A checkpoint covers its conditional branches  Checkpoint unit test (dv/unit/dsc_ckpt):
       resolution of the trace's indirect jump and             and a trace-ending indirect jump, a repair    exits resolving out of order, repairs, walks
       again when its last uop commits. After a                at exit k drops the later exits, and the      and restarted recoveries of both threads
@@ -101,10 +105,11 @@ No.   Failing case                                  Severity  Fix or reason for 
       wakeup is lost and the dependents wait                                                                cycles after select, and the port assertion.
       forever.
 16    A branch in a load's shadow resolves          High      A resolution comes no earlier than four       Both replay protocol models fail with
-      mispredicted in the cycle of the cancel. The            cycles after select, so the cancel always     resolutions from select+3. Planned:
-      engine drops the resolution, but the front              comes first and the cluster never presents    top-level test of a load miss feeding a
-      end has already redirected, so the two                  one for a cancelled uop. The drop stays as a  mispredicting branch with resolutions at the
-      follow different paths.                                 defence and the minimum is asserted.          minimum latency, and the port assertion.
+      mispredicted in the cycle of the cancel. The            cycles after select, so the cancel always     resolutions from select+3. The port
+      engine drops the resolution, but the front              comes first and the cluster never presents    assertion, and the top-level replay-branch
+      end has already redirected, so the two                  one for a cancelled uop. The drop stays as a  suite (smt2) with resolutions at the minimum
+      follow different paths.                                 defence and the minimum is asserted.          latency, which stops on the repair fault
+                                                                                                            listed in the known issues.
 17    A block cut by a mispredict on its first,     Medium    A block cut by a mispredicted branch is       dsc_tfill unit test of a block cut by a
       cold run is installed as a short trace.                 dropped. Only blocks whose uops all retired   mispredict.
       Trace-path uops are never captured, so the              are installed.

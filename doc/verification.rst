@@ -108,6 +108,18 @@ trace-off          Trace path disabled by register
 slow-decode        Hits alternating with misses behind a slow decoder
 rate-loopN         Rename rate and map reads on trace-resident loops
 repair             Repair latency per event with the other thread running
+lsq-customer       The customer's command line, load misses at 0.10
+lsq-exact          The same without wrong paths
+replay-random-N    Six fixed seeds with load misses from 0.05 to 0.3, bank
+                   conflicts and wrong-path rates of 0 to 0.15
+replay-chase       Pointer chasing in both threads with misses, over at
+                   least 100,000 cycles
+replay-shadow      Memory uops dispatched in a missed load's shadow, and
+                   multiply and FPU results reserved past its cancel
+replay-throttle    One thread missing and one not, with a low replay
+                   threshold and with demotion off
+replay-branch      A replayed trace branch that mispredicts, resolved at
+                   the minimum latency (smt2 only)
 =================  =========================================================
 
 Besides the Spike comparison, the harness holds the transaction-level
@@ -118,6 +130,18 @@ maps one tag twice, and that each uop completes and retires once, in program
 order, on the correct path only, with precise traps. The free lists are not
 visible at the ports, so the partition of free, mapped and awaiting-release
 tags is checked by the rename tests and the free-list checker instead.
+
+The harness's LSQ model answers every load in t+5 with a hit, a miss at the
+``--l1miss`` rate or a bank conflict at the ``--bank-conflict`` rate, and a
+reissued load conflicts at most twice. A missed load's tag is woken 7 to 60
+cycles after select with its value from memory, while its speculative
+broadcast carries a wrong value, so a consumer that escapes the cancel
+diverges from Spike. The model checks the clear and cancel masks against the
+outcomes of the previous cycle, and each poison bit against its load port and
+its load's shadow. It measures the reissue delay of every cancelled uop from
+the cycle in which its operands are ready again, or from the end of a demotion
+window, and fails a run whose delay exceeds the bound of the specification.
+The replay events are printed per thread beside ``CntReplays``.
 
 =================
 4 Review Cases
@@ -130,13 +154,14 @@ shows. A case marked planned has no test yet.
 Case   Test                                               State
 =====  =================================================  =================
 1      dsc_disp stale ready bit; sched_tb                 run
-       dispatch_bcast; replay pipeline model
+       dispatch_bcast; replay pipeline model;
+       replay-shadow suite
 2      dsc_sched multiply killed at t+6; sched_tb         run
-       cancel_reserved; replay pipeline model
-3      Top-level load miss feeding a branch that          planned
-       mispredicts out of its trace
+       cancel_reserved; replay pipeline model;
+       replay-shadow suite
+3      replay-branch suite                                run, failing
 4      dsc_sched and sched_tb pointer chasing; replay     run
-       models
+       models; replay-chase suite
 5      dsc_ckpt out-of-order exits, free count check      run
 6      reset-rst and reset-preset suites                  run, failing
 7      dsc_tc request ready with a thread at its cap      run
@@ -165,7 +190,7 @@ multiply whose broadcast due in the cancel cycle is killed, a consumer reading
 a stale ready bit, a load dropped in a missed load's shadow freeing its bit in
 the cancel cycle, and pointer chasing with misses and conflicts. The branch
 resolving in the cancel cycle is excluded by the port assertion of the
-four-cycle minimum, and a top-level test of it is planned.
+four-cycle minimum, and the replay-branch suite runs it at the top level.
 
 =================
 5 Cover Points
