@@ -110,7 +110,7 @@ void Neighborhood::replay_issue(const ExecPtr &e) {
     }
   }
 
-  // a load's own bit, lowest free bit of its port
+  // a load's own bit, from its port's half and free
   if (s.uop.fu == Fu::Load && s.load_bit_valid) {
     unsigned b = s.load_bit;
     bool upper = e->port == PortLd1;
