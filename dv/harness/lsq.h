@@ -19,8 +19,10 @@ namespace dsc {
 
 struct DynUop;
 
-// Reissue bound of the specification, in cycles from operands ready again
-constexpr uint64_t ReissueBound = 50;
+// Reissue bound of the specification. The harness counts every cycle from
+// operands ready again to the next select, which is never fewer than the
+// candidate cycles that the bound counts.
+constexpr uint64_t ReissueBound = 23;
 
 // Conflicts a reissued load may see before it is answered with a hit or a miss
 constexpr unsigned MaxConflicts = 2;
