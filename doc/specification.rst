@@ -1083,12 +1083,14 @@ First cycle after presetn   pready is high. A transfer in its access phase in
 10 Power Enables
 ================
 
-dsc_pm drives the decode enable per thread, a clock enable per scheduler bank,
-and clock enables for the trace-cache tag and fill logic. dsc_tc enables only
-the hit way's macros. The decode enable is set to 1 by rst_n and is always high
-in the lite build. Clock gates sit behind the ``dsc_clock_gate`` wrapper and
-RAMs behind the ``dsc_ram`` wrapper. Idle storage and comparators hold still: an
-empty bank, an unused way and the fill logic with no work receive no clock edge.
+dsc_pm drives the decode enable per thread and the clock enables of the
+trace-cache tag and fill logic. Each scheduler bank gates its own clock, and
+dsc_tc enables only the hit way's macros. The decode enable is set to 1 by
+rst_n and is always high in the lite build. Clock gates sit behind the
+``dsc_clock_gate`` wrapper and RAMs behind the ``dsc_ram`` wrapper. Idle
+storage and comparators hold still. An empty bank and the trace-cache tag state
+receive no clock edge, an unused way's macros are not enabled, and the fill
+logic with no work holds its state.
 
 The trace-cache tag and fill clock enables are high in the conditions given in
 the following table. Both are low in the lite build.
