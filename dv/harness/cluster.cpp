@@ -144,6 +144,10 @@ void Neighborhood::drive_cluster(PinsIn &in) {
         continue;
       }
       if (it->cycle > cycle_) break;
+      if (recovery_hold(k, it->exec)) {
+        ++it;
+        continue;
+      }
       ExecPtr e = it->exec;
       queue.erase(it);
       DynPtr u = e->uop;
@@ -185,6 +189,7 @@ void Neighborhood::drive_cluster(PinsIn &in) {
   for (unsigned k = 0; k < NumThreads; k++) {
     if (mispredicts[k] && in.res[k].ckpt.valid) start_repair_sample(k, mispredicts[0] && mispredicts[1]);
   }
+  recovery_presented(in, mispredicts);
   if (mispredicts[0] && mispredicts[1]) {
     simultaneous_repairs_++;
   } else if (mispredicts[0] || mispredicts[1]) {

@@ -278,7 +278,7 @@ void Neighborhood::drive_front_end(PinsIn &in) {
       in.treq_pc = b.start_pc & PcMask;
       in.treq_dirs = b.dirs;
       in.treq_fetch_id = b.fetch_id;
-      in.treq_ctx = Ctx{};
+      in.treq_ctx = recovery_context(chosen);
       presented_request_ = true;
       presented_request_thread_ = chosen;
       lookup_turn_ = (chosen + 1) % NumThreads;
@@ -321,7 +321,7 @@ void Neighborhood::drive_front_end(PinsIn &in) {
       if (b.next + n < b.instrs.size() && serializing(b.instrs[b.next + n].uop)) break;
     }
     in.dec_thread = chosen;
-    in.dec_ctx = Ctx{};
+    in.dec_ctx = recovery_context(chosen);
     for (size_t i = 0; i < n; i++) {
       Uop u = b.instrs[b.next + i].uop;
       u.pc &= PcMask;

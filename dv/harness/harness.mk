@@ -24,10 +24,11 @@ RISCV_CRT0      := $(CASES_DIR)/crt0.S
 RISCV_COMMON    := $(RISCV_CRT0) $(CASES_DIR)/link.ld $(CASES_DIR)/test.h
 
 LOOP_BODIES     := 5 9 13 16 24
-C_PROGRAMS      := qsort sha fp branchy
-ASM_PROGRAMS    := trap fencei rvc
+C_PROGRAMS      := qsort sha fp branchy longmix
+ASM_PROGRAMS    := trap fencei rvc trapmid firstexit asid fencefill
 HARNESS_ELFS    := $(addprefix $(HARNESS_PROGS)/,$(addsuffix .elf,$(C_PROGRAMS) $(ASM_PROGRAMS))) \
-                   $(foreach body,$(LOOP_BODIES),$(HARNESS_PROGS)/loop$(body).elf)
+                   $(foreach body,$(LOOP_BODIES),$(HARNESS_PROGS)/loop$(body).elf) \
+                   $(HARNESS_PROGS)/repair16.elf
 
 $(HARNESS_PROGS)/%.elf: $(CASES_DIR)/%.c $(RISCV_COMMON)
 	@mkdir -p $(@D)
@@ -40,6 +41,11 @@ $(HARNESS_PROGS)/%.elf: $(CASES_DIR)/%.S $(RISCV_COMMON)
 $(HARNESS_PROGS)/loop%.elf: $(CASES_DIR)/loop.S $(RISCV_COMMON)
 	@mkdir -p $(@D)
 	$(RISCV_CC) $(RISCV_CFLAGS) -DBODY=$* $(RISCV_LDFLAGS) $(RISCV_CRT0) $< -o $@
+
+# the 16-uop loop, long enough for a hundred sampled repairs a thread
+$(HARNESS_PROGS)/repair16.elf: $(CASES_DIR)/loop.S $(RISCV_COMMON)
+	@mkdir -p $(@D)
+	$(RISCV_CC) $(RISCV_CFLAGS) -DBODY=16 -DITERATIONS=6000 $(RISCV_LDFLAGS) $(RISCV_CRT0) $< -o $@
 
 .PHONY: harness-progs
 harness-progs: $(HARNESS_ELFS)
@@ -157,7 +163,7 @@ TOP_FLIST        := rtl/dsc_$(VARIANT).f
 TOP_STUB         := $(HARNESS_BUILD)/stub/dsc_top.sv
 TOP_HAS_RTL      := $(filter dsc_top,$(MODULES))
 TOP_RTL          := $(if $(TOP_HAS_RTL),,$(TOP_STUB))
-TOP_CPP          := top_main.cpp neighborhood.cpp front_end.cpp cluster.cpp reference.cpp engine_ports.cpp \
+TOP_CPP          := top_main.cpp neighborhood.cpp front_end.cpp cluster.cpp reference.cpp engine_ports.cpp recovery_stats.cpp \
                     $(HARNESS_SOURCES)
 TOP_DEFINES      := $(if $(filter lite,$(VARIANT)),-DDSC_LITE)
 TOP_PROGS        := prog
@@ -197,7 +203,7 @@ $(HARNESS_BUILD)/test_ports: $(HARNESS_DIR)/tests/test_ports.cpp $(HARNESS_DIR)/
 	$(HARNESS_CXX) $(HARNESS_CXXFLAGS) $< $(HARNESS_DIR)/engine_ports.cpp $(HARNESS_LIB) -o $@
 
 # Harness against the in-order stand-in engine
-NEIGHBORHOOD_CPP := neighborhood.cpp front_end.cpp cluster.cpp reference.cpp engine_ports.cpp
+NEIGHBORHOOD_CPP := neighborhood.cpp front_end.cpp cluster.cpp reference.cpp engine_ports.cpp recovery_stats.cpp
 $(HARNESS_BUILD)/test_neighborhood: $(HARNESS_DIR)/tests/test_neighborhood.cpp $(HARNESS_DIR)/tests/engine_double.cpp \
                                     $(HARNESS_DIR)/tests/engine_double.h $(addprefix $(HARNESS_DIR)/,$(NEIGHBORHOOD_CPP)) \
                                     $(wildcard $(HARNESS_DIR)/*.h) include/dsc_regs.h $(HARNESS_LIB)

@@ -45,7 +45,13 @@ const char *usage_text() {
          "  --expect-map-reads X       fail above X map reads per trace uop\n"
          "  --expect-repair-latency X  fail above X cycles per repair, or without repairs\n"
          "  --log-front-end      print every trace request, response, install notice and flush\n"
-         "  --quiet              print only failures and the summary\n";
+         "  --quiet              print only failures and the summary\n"
+         "  --repair-probe       hold each sampled mispredict until the counters around it can be read\n"
+         "  --min-repair-samples N     fail with fewer than N trace-exit repairs sampled\n"
+         "  --expect-other-rate X      fail when the other thread keeps less than X of its rename rate\n"
+         "  --pair-resolutions   hold a mispredict until the other thread has one to present with it\n"
+         "  --asid-switch        give a thread a new address-space context at each sfence.vma\n"
+         "  --expect-corner NAME fail when the corner case NAME was never reached\n";
 }
 
 bool parse_options(int argc, char **argv, Options &o, std::string &message) {
@@ -83,6 +89,12 @@ bool parse_options(int argc, char **argv, Options &o, std::string &message) {
       else if (a == "--expect-repair-latency") o.expect_repair_latency = std::stod(value("--expect-repair-latency"));
       else if (a == "--quiet") o.quiet = true;
       else if (a == "--log-front-end") o.log_front_end = true;
+      else if (a == "--repair-probe") o.repair_probe = true;
+      else if (a == "--min-repair-samples") o.min_repair_samples = std::stoul(value("--min-repair-samples"));
+      else if (a == "--expect-other-rate") o.expect_other_rate = std::stod(value("--expect-other-rate"));
+      else if (a == "--pair-resolutions") o.pair_resolutions = true;
+      else if (a == "--asid-switch") o.asid_switch = true;
+      else if (a == "--expect-corner") o.expect_corners.push_back(value("--expect-corner"));
       else {
         message = "unknown option " + a;
         return false;
@@ -116,6 +128,7 @@ Neighborhood::Neighborhood(Engine &engine, const Options &options)
   use_traces_ = trace_ports_ && !options.decode_only && !options.trace_off;
   tag_owner_.fill(0);
   mapped_count_.fill(0);
+  recovery_ = std::make_unique<Recovery>();
 }
 
 Neighborhood::Check &Neighborhood::check(const std::string &name) {
@@ -203,6 +216,7 @@ constexpr uint64_t RepairWindow = 40;
 }
 
 void Neighborhood::start_repair_sample(unsigned thread, bool both) {
+  if (options_.repair_probe) return;
   RepairSample &s = repair_samples_.emplace_back();
   s.thread = thread;
   s.resolution = cycle_;
@@ -246,6 +260,7 @@ void Neighborhood::track_repairs() {
 void Neighborhood::drive(PinsIn &in) {
   in.rst_n = rst_n_ && !stop_;
   in.presetn = presetn_;
+  recovery_drive();
   drive_apb(in);
   if (!rst_n_ || stop_) return;
   drive_cluster(in);
@@ -293,7 +308,9 @@ void Neighborhood::observe(const PinsIn &in, const PinsOut &out) {
   observe_fill(out);
   observe_lsq(out);
   observe_commit(out);
+  recovery_before_flush(out);
   observe_trap_and_flush(in, out);
+  recovery_observe(in, out);
 
   for (ThreadState &t : threads_) {
     if (!t.active || t.done || !front_end_enabled_ || stop_) continue;
@@ -419,6 +436,7 @@ void Neighborhood::observe_apb(const PinsOut &out) {
   op->done = true;
   op->read = out.prdata;
   op->error = out.pslverr;
+  op->cycle = cycle_;
   apb_queue_.pop_front();
 }
 
@@ -510,6 +528,7 @@ void Neighborhood::report_counters() {
               "mispredict resolutions presented", single_repairs_, simultaneous_repairs_);
   std::printf("  %-34s %10" PRIu64 " walks, %" PRIu64 " walk cycles\n", "walks", sum(DSC_CNT_WALKS),
               sum(DSC_CNT_WALK_CYCLES));
+  recovery_report();
 
   // Targets asked for on the command line
   if (options_.expect_rename_rate > 0.0) {

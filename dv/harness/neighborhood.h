@@ -55,6 +55,14 @@ struct Options {
   double expect_rename_rate = 0.0;
   double expect_map_reads = 0.0;
   double expect_repair_latency = 0.0;
+
+  // recovery measurement and steering
+  bool repair_probe = false;
+  unsigned min_repair_samples = 0;
+  double expect_other_rate = 0.0;
+  bool pair_resolutions = false;
+  bool asid_switch = false;
+  std::vector<std::string> expect_corners;
 };
 
 // Parses the command line; returns false with a message on a bad option
@@ -241,6 +249,7 @@ struct ThreadState {
 class Neighborhood {
  public:
   Neighborhood(Engine &engine, const Options &options);
+  ~Neighborhood();
 
   // Runs the programs to their end; returns the process exit status
   int run();
@@ -298,6 +307,7 @@ class Neighborhood {
     bool done = false;
     uint32_t read = 0;
     bool error = false;
+    uint64_t cycle = 0;
   };
   // One-cycle repair latency, read from the counters around each repair
   struct RepairSample {
@@ -318,6 +328,19 @@ class Neighborhood {
   void apb_write(uint32_t address, uint32_t data);
   uint64_t read_counter(unsigned thread, unsigned index);
   void report_counters();
+
+  // recovery measurement and corner cases (recovery_stats.cpp)
+  struct Recovery;
+  std::unique_ptr<Recovery> recovery_;
+  void recovery_drive();
+  bool recovery_hold(unsigned thread, const ExecPtr &exec);
+  void recovery_presented(const PinsIn &in, const bool *mispredicts);
+  void recovery_before_flush(const PinsOut &out);
+  void recovery_commit(ThreadState &t, const DynPtr &uop);
+  void recovery_observe(const PinsIn &in, const PinsOut &out);
+  void recovery_report();
+  Ctx recovery_context(unsigned thread) const;
+  bool resolution_mispredicts(const ExecPtr &exec) const;
 
   // results; a failure of thread NoCheck marks only the check set by its caller
   static constexpr int NoCheck = -2;
@@ -418,5 +441,7 @@ class Neighborhood {
 };
 
 }  // namespace dsc
+
+#include "recovery_stats.h"
 
 #endif

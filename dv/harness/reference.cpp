@@ -355,6 +355,7 @@ void Neighborhood::commit_one(ThreadState &t, const CommitLane &lane) {
     t.expect_flush_pc = u->resolved_target;
   }
 
+  recovery_commit(t, u);
   t.commits++;
   t.last_commit_cycle = cycle_;
   t.oracle.pop_front();

@@ -1,0 +1,598 @@
+// =============================================================================
+// recovery_stats.cpp : repair latency, walks and recovery corner cases
+// =============================================================================
+
+#include <cinttypes>
+#include <cstdio>
+
+#include "dsc_regs.h"
+#include "neighborhood.h"
+
+namespace dsc {
+
+namespace {
+
+constexpr uint64_t PcMask = (1ull << PcWidth) - 1;
+
+// A thread's counters must be still before a sample, so its previous
+// mispredict lies this far back. The reads after a sample wait long enough for
+// a walk of a full ROB that waited for the other thread's walk.
+constexpr uint64_t ProbeGap = 64;
+constexpr uint64_t ProbeSettle = 64;
+
+// a resolution held for pairing is presented alone after this many cycles
+constexpr uint64_t PairHold = 40;
+
+constexpr unsigned ProbeCounters[4] = {DSC_CNT_REPAIRS, DSC_CNT_REPAIR_CYCLES, DSC_CNT_WALKS, DSC_CNT_WALK_CYCLES};
+
+bool memory_uop(Fu fu) { return fu == Fu::Load || fu == Fu::Store || fu == Fu::Amo; }
+
+uint64_t total(const std::map<uint64_t, uint64_t> &histogram) {
+  uint64_t n = 0;
+  for (const auto &bin : histogram) n += bin.second;
+  return n;
+}
+
+}  // namespace
+
+Neighborhood::~Neighborhood() = default;
+
+// ---------------------------------------------------------------------------
+// Resolutions due
+// ---------------------------------------------------------------------------
+
+bool Neighborhood::resolution_mispredicts(const ExecPtr &e) const {
+  if (e->issue.uop.fu == Fu::Br) return e->result.taken != e->issue.uop.pred_taken;
+  return (e->result.next_pc & PcMask) != (e->uop->path.pred_next & PcMask);
+}
+
+namespace {
+
+template <typename Queue, typename Mispredicts>
+bool mispredict_due(const Queue &queue, uint64_t cycle, Mispredicts mispredicts) {
+  for (const auto &report : queue) {
+    if (report.exec->live && report.cycle <= cycle && mispredicts(report.exec)) return true;
+  }
+  return false;
+}
+
+template <typename Queue, typename Mispredicts>
+bool mispredict_pending(const Queue &queue, Mispredicts mispredicts) {
+  for (const auto &report : queue) {
+    if (report.exec->live && mispredicts(report.exec)) return true;
+  }
+  return false;
+}
+
+}  // namespace
+
+// ---------------------------------------------------------------------------
+// Repair probe
+// ---------------------------------------------------------------------------
+
+// Each sample reads the subject thread's repair and walk counters while they
+// are still, presents the held mispredict in the setup cycle of a read of the
+// other thread's CntRenamed, reads that counter three more times, and reads the
+// repair and walk counters again once the recovery is over. A read in access
+// cycle A returns the events of cycles up to A-2.
+void Neighborhood::recovery_drive() {
+  Recovery &r = *recovery_;
+  if (!options_.repair_probe || !rst_n_ || stop_ || !front_end_enabled_ || repairs_closed_) return;
+  auto mispredicts = [this](const ExecPtr &e) { return resolution_mispredicts(e); };
+  auto push = [this](ApbOp &op, uint32_t address) {
+    op = ApbOp{};
+    op.address = address;
+    apb_queue_.push_back(&op);
+  };
+  auto all_done = [](const std::array<ApbOp, 4> &ops) {
+    for (const ApbOp &op : ops) {
+      if (!op.done) return false;
+    }
+    return true;
+  };
+
+  switch (r.phase) {
+    case Recovery::Phase::Idle: {
+      if (!apb_queue_.empty()) return;
+      std::array<bool, NumThreads> due{};
+      for (unsigned k = 0; k < NumThreads; k++) {
+        due[k] = threads_[k].active && cycle_ >= r.last_mispredict[k] + ProbeGap &&
+                 mispredict_due(resolutions_[k], cycle_, mispredicts);
+      }
+      if (!due[0] && !due[1]) return;
+
+      // Single samples alternate between the threads. Both threads are
+      // sampled together only when resolutions are paired.
+      if (due[0] && due[1] && !options_.pair_resolutions) {
+        due[r.next_subject ^ 1] = false;
+      }
+      r.subject = due;
+      r.valid = true;
+      r.after_pushed = false;
+      for (unsigned k = 0; k < NumThreads; k++) {
+        r.trace[k] = false;
+        r.ckpt_valid[k] = false;
+        r.request_taken[k] = false;
+        r.hit[k] = false;
+        r.walk_uops[k] = 0;
+        if (!due[k]) continue;
+        for (unsigned i = 0; i < 4; i++) push(r.before[k][i], DSC_COUNT_LO(k, ProbeCounters[i]));
+      }
+      r.phase = Recovery::Phase::Before;
+      return;
+    }
+
+    case Recovery::Phase::Before: {
+      if (!apb_queue_.empty()) return;
+      bool due = false;
+      for (unsigned k = 0; k < NumThreads; k++) {
+        if (r.subject[k]) due |= mispredict_due(resolutions_[k], cycle_, mispredicts);
+      }
+      if (!due) {
+        r.phase = Recovery::Phase::Idle;
+        return;
+      }
+      r.resolution = cycle_;
+      r.phase = Recovery::Phase::Armed;
+      bool single = r.subject[0] != r.subject[1];
+      if (single) {
+        unsigned other = r.subject[0] ? 1 : 0;
+        for (ApbOp &op : r.renamed) push(op, DSC_COUNT_LO(other, DSC_CNT_RENAMED));
+      }
+      return;
+    }
+
+    case Recovery::Phase::Armed: return;
+
+    case Recovery::Phase::After: {
+      if (!r.after_pushed) {
+        if (cycle_ < r.resolution + ProbeSettle || !apb_queue_.empty()) return;
+        for (unsigned k = 0; k < NumThreads; k++) {
+          if (!r.subject[k]) continue;
+          for (unsigned i = 0; i < 4; i++) push(r.after[k][i], DSC_COUNT_LO(k, ProbeCounters[i]));
+        }
+        r.after_pushed = true;
+        return;
+      }
+      for (unsigned k = 0; k < NumThreads; k++) {
+        if (r.subject[k] && !all_done(r.after[k])) return;
+      }
+      bool single = r.subject[0] != r.subject[1];
+      if (single) {
+        if (!all_done(r.renamed)) return;
+      }
+      r.phase = Recovery::Phase::Idle;
+      r.next_subject = r.subject[0] ? 1 : 0;
+      if (!r.valid) return;
+
+      for (unsigned k = 0; k < NumThreads; k++) {
+        if (!r.subject[k]) continue;
+        uint32_t delta[4];
+        bool error = false;
+        for (unsigned i = 0; i < 4; i++) {
+          delta[i] = r.after[k][i].read - r.before[k][i].read;
+          error |= r.after[k][i].error || r.before[k][i].error;
+        }
+        uint32_t repairs = delta[0];
+        uint32_t repair_cycles = delta[1];
+        uint32_t walks = delta[2];
+        uint32_t walk_cycles = delta[3];
+        if (error || repairs + walks != 1) {
+          r.unclassified++;
+          continue;
+        }
+        if (walks == 1) {
+          // R1 takes the thread's bundle in the cycle after the last walk cycle
+          r.walk[walk_cycles + 1]++;
+          r.walk_uops_total += r.walk_uops[k];
+          r.walk_cycles_total += walk_cycles;
+          continue;
+        }
+        bool target = r.trace[k] && r.request_taken[k] && r.hit[k];
+        if (!single) {
+          r.both[repair_cycles]++;
+          if (target) repair_latency_both_.push_back(repair_cycles);
+          continue;
+        }
+        (target ? r.trace_hit : r.other_repair)[repair_cycles]++;
+        if (target) repair_latency_single_.push_back(repair_cycles);
+        if (options_.log_front_end) {
+          std::printf("%8" PRIu64 " t%u repair latency %u%s\n", r.resolution, k, repair_cycles,
+                      target ? "" : " (not a trace exit with a correct-path hit)");
+        }
+
+        // The window runs from the resolution up to the cycle before the
+        // bundle, rounded up to the grid of the reads.
+        unsigned other = k ^ 1;
+        if (r.renamed[0].cycle != r.resolution + 1 || r.resolution >= r.snapshot_cycle) continue;
+        uint64_t length = std::max<uint64_t>(repair_cycles, 1);
+        unsigned pick = 3;
+        for (unsigned i = 1; i < 4; i++) {
+          if (r.renamed[i].cycle - 1 - r.resolution >= length) {
+            pick = i;
+            break;
+          }
+        }
+        r.window_renamed[other] += r.renamed[pick].read - r.renamed[0].read;
+        r.window_cycles[other] += r.renamed[pick].cycle - 1 - r.resolution;
+        r.windows++;
+      }
+      return;
+    }
+  }
+}
+
+// Decides whether a due resolution waits for the probe or for its pair
+bool Neighborhood::recovery_hold(unsigned thread, const ExecPtr &e) {
+  Recovery &r = *recovery_;
+  bool mispredict = resolution_mispredicts(e);
+  auto mispredicts = [this](const ExecPtr &x) { return resolution_mispredicts(x); };
+  unsigned other = thread ^ 1;
+
+  if (options_.repair_probe) {
+    switch (r.phase) {
+      case Recovery::Phase::Idle:
+        if (mispredict && cycle_ < r.last_mispredict[thread] + ProbeGap) return false;
+        break;
+      case Recovery::Phase::Before:
+      case Recovery::Phase::After:
+        if (mispredict) return true;
+        break;
+      case Recovery::Phase::Armed:
+        if (r.subject[thread] != mispredict) return true;
+        break;
+    }
+  }
+
+  if (options_.pair_resolutions && mispredict && threads_[other].active && !threads_[other].done) {
+    bool mid_walk = cycle_ > r.walk_start[thread] && cycle_ <= r.walk_end[thread];
+    if (!mid_walk && !mispredict_due(resolutions_[other], cycle_, mispredicts) &&
+        mispredict_pending(resolutions_[other], mispredicts)) {
+      auto found = r.held_since.emplace(e.get(), cycle_).first;
+      if (cycle_ < found->second + PairHold) return true;
+    }
+    r.held_since.erase(e.get());
+  }
+  return false;
+}
+
+// ---------------------------------------------------------------------------
+// Resolutions presented
+// ---------------------------------------------------------------------------
+
+void Neighborhood::recovery_presented(const PinsIn &in, const bool *mispredicts) {
+  Recovery &r = *recovery_;
+
+  // corner cases seen at the resolution lanes
+  if (mispredicts[0] && mispredicts[1]) {
+    r.simultaneous++;
+    bool mid_walk = false;
+    bool walk_start = false;
+    for (unsigned k = 0; k < NumThreads; k++) {
+      mid_walk |= cycle_ > r.walk_start[k] && cycle_ <= r.walk_end[k];
+      walk_start |= !in.res[k].ckpt.valid;
+    }
+    r.simultaneous_mid_walk += mid_walk;
+    r.simultaneous_walk_start += walk_start;
+  }
+
+  for (unsigned k = 0; k < NumThreads; k++) {
+    if (!mispredicts[k] || !presented_resolution_[k]) continue;
+    ThreadState &t = threads_[k];
+    DynPtr branch = presented_resolution_[k]->uop;
+
+    // uops up to the branch, which a walk would cover
+    uint64_t older = 0;
+    bool found = false;
+    for (const DynPtr &u : t.flight) {
+      older++;
+      if (u == branch) {
+        found = true;
+        break;
+      }
+    }
+    if (!found) older = 0;
+    if (!in.res[k].ckpt.valid && found) {
+      r.walk_start[k] = cycle_;
+      r.walk_end[k] = cycle_ + 1 + (older + 5) / 6;
+    }
+
+    // an exit at the trace's first branch with later uops of the trace not yet dispatched
+    if (branch->trace && in.res[k].ckpt.valid && in.res[k].ckpt.exit == 0) {
+      r.first_exit++;
+      bool after = false;
+      bool waiting = false;
+      for (const DynPtr &u : t.flight) {
+        if (u == branch) {
+          after = true;
+          continue;
+        }
+        if (!after) continue;
+        if (!u->trace || u->fetch_id != branch->fetch_id || u->generation != branch->generation) break;
+        waiting |= memory_uop(u->path.uop.fu) && !u->lsq_allocated;
+      }
+      r.first_exit_in_rename += waiting;
+    }
+
+    // the probe's subject
+    if (options_.repair_probe && r.phase == Recovery::Phase::Armed && r.subject[k]) {
+      r.trace[k] = branch->trace;
+      r.ckpt_valid[k] = in.res[k].ckpt.valid;
+      r.walk_uops[k] = older;
+    }
+    r.last_mispredict[k] = cycle_;
+  }
+
+  if (options_.repair_probe && r.phase == Recovery::Phase::Armed) {
+    for (unsigned k = 0; k < NumThreads; k++) {
+      if (r.subject[k] != mispredicts[k]) r.valid = false;
+    }
+    r.phase = Recovery::Phase::After;
+  }
+}
+
+// ---------------------------------------------------------------------------
+// Commit, trap and the ports
+// ---------------------------------------------------------------------------
+
+void Neighborhood::recovery_commit(ThreadState &t, const DynPtr &u) {
+  Recovery &r = *recovery_;
+  r.fetch_id[t.thread] = u->fetch_id;
+  r.generation[t.thread] = u->generation;
+  r.committed_trace[t.thread] = u->trace;
+  if (u->path.uop.fu != Fu::Sys) return;
+  if (u->path.uop.op != SysFenceI && u->path.uop.op != SysSfenceVma) return;
+  r.invalidates++;
+  r.invalidate_cycle = cycle_;
+  r.notices_before = r.notices;
+  r.notices.clear();
+  if (u->path.uop.op == SysSfenceVma) r.sfences[t.thread]++;
+}
+
+// A trap at a trace uop whose older trace uops committed and one of whose
+// younger trace uops has completed
+void Neighborhood::recovery_before_flush(const PinsOut &out) {
+  Recovery &r = *recovery_;
+  if (!out.trap_valid || out.trap.thread >= NumThreads) return;
+  ThreadState &t = threads_[out.trap.thread];
+  if (!t.active || t.flight.empty()) return;
+  const DynPtr &u = t.flight.front();
+  if (!u->trace) return;
+  r.trace_traps++;
+  unsigned k = t.thread;
+  bool middle = r.committed_trace[k] && r.fetch_id[k] == u->fetch_id && r.generation[k] == u->generation;
+  if (!middle) return;
+  for (size_t i = 1; i < t.flight.size(); i++) {
+    const DynPtr &later = t.flight[i];
+    if (!later->trace || later->fetch_id != u->fetch_id || later->generation != u->generation) break;
+    if (later->completed) {
+      r.trap_mid_trace++;
+      return;
+    }
+  }
+}
+
+Ctx Neighborhood::recovery_context(unsigned thread) const {
+  if (!options_.asid_switch || thread >= NumThreads) return Ctx{};
+  Ctx ctx;
+  ctx.virt = true;
+  ctx.asid = 1 + recovery_->sfences[thread] % 2;
+  return ctx;
+}
+
+void Neighborhood::recovery_observe(const PinsIn &in, const PinsOut &out) {
+  Recovery &r = *recovery_;
+  if (stop_) return;
+
+  // other thread's totals while both threads still run
+  if (options_.repair_probe && !r.snapshot_pushed) {
+    bool finished = false;
+    for (const ThreadState &t : threads_) finished |= t.active && t.done;
+    if (finished) {
+      r.snapshot_pushed = true;
+      r.snapshot_cycle = cycle_;
+      for (unsigned k = 0; k < NumThreads; k++) {
+        r.snapshot[2 * k].address = DSC_COUNT_LO(k, DSC_CNT_RENAMED);
+        r.snapshot[2 * k + 1].address = DSC_COUNT_LO(k, DSC_CNT_CYCLES);
+        apb_queue_.push_back(&r.snapshot[2 * k]);
+        apb_queue_.push_back(&r.snapshot[2 * k + 1]);
+      }
+    }
+  }
+
+  for (unsigned k = 0; k < NumThreads; k++) {
+    if (out.flush_valid[k] && out.flush_all[k]) r.walk_end[k] = 0;
+  }
+
+  // correct-path request of the probe's subject, taken in the resolution cycle
+  if (options_.repair_probe && r.phase == Recovery::Phase::After && trace_ports_) {
+    if (cycle_ == r.resolution && presented_request_ && out.treq_ready[presented_request_thread_] &&
+        r.subject[presented_request_thread_]) {
+      r.request_taken[presented_request_thread_] = true;
+    }
+    if (cycle_ == r.resolution + 1 && out.tresp_valid && out.tresp_thread < NumThreads &&
+        r.request_taken[out.tresp_thread]) {
+      r.hit[out.tresp_thread] = out.tresp_hit;
+    }
+  }
+
+  if (!trace_ports_) return;
+
+  // invalidate meeting an F2 read and an install notice
+  if (r.invalidate_cycle == cycle_) {
+    bool read = out.tresp_valid && out.tresp_hit;
+    r.invalidate_read += read;
+    r.invalidate_fill += out.fill_valid;
+    r.invalidate_read_fill += read && out.fill_valid;
+  }
+
+  // contexts of install notices and hits
+  Check &contexts = check("address-space contexts");
+  if (out.fill_valid && out.fill_thread < NumThreads) {
+    unsigned thread = out.fill_thread;
+    auto key = std::make_tuple(thread, out.fill_pc & PcMask, out.fill_ctx.bits());
+    unsigned now = recovery_context(thread).bits();
+    bool before_switch = cycle_ == r.invalidate_cycle && options_.asid_switch &&
+                         out.fill_ctx.bits() == (Ctx{true, 1 + (r.sfences[thread] + 1) % 2}).bits();
+    if (out.fill_ctx.bits() != now && !before_switch) {
+      contexts.failed = true;
+      fail(thread, "install notice at %010" PRIx64 " with context %05x, the thread runs in %05x", out.fill_pc,
+           out.fill_ctx.bits(), now);
+    }
+    (cycle_ == r.invalidate_cycle ? r.notices_before : r.notices).insert(key);
+    r.noticed_ever.insert(key);
+  }
+  if (out.tresp_valid && r.request_taken_last && out.tresp_hit) {
+    auto key = std::make_tuple(r.request_thread, r.request_pc, r.request_ctx);
+    bool grace = cycle_ <= r.invalidate_cycle + 2 && r.notices_before.count(key);
+    if (!r.notices.count(key) && !grace) {
+      contexts.failed = true;
+      fail(r.request_thread, "hit at %010" PRIx64 " in context %05x without an install notice in that context",
+           r.request_pc, r.request_ctx);
+    }
+    auto across = std::make_tuple(r.request_thread, r.request_pc, r.request_ctx ^ 3u);
+    if (options_.asid_switch && r.noticed_ever.count(across)) r.context_hits++;
+  }
+  r.request_taken_last = false;
+  if (presented_request_ && out.treq_ready[presented_request_thread_]) {
+    r.request_taken_last = true;
+    r.request_thread = in.treq_thread;
+    r.request_pc = in.treq_pc & PcMask;
+    r.request_ctx = in.treq_ctx.bits();
+    auto across = std::make_tuple(r.request_thread, r.request_pc, r.request_ctx ^ 3u);
+    if (options_.asid_switch && r.noticed_ever.count(across)) r.context_requests++;
+  }
+}
+
+// ---------------------------------------------------------------------------
+// Report
+// ---------------------------------------------------------------------------
+
+void Neighborhood::recovery_report() {
+  Recovery &r = *recovery_;
+  auto sum = [&](unsigned k) { return counters_[0][k] + counters_[1][k]; };
+
+  std::printf("Recovery\n");
+  if (options_.repair_probe) {
+    std::printf("  repair latency per event, cycles from the resolution to the first correct-path bundle in R1\n");
+    std::printf("  %8s %12s %12s %12s %12s\n", "cycles", "trace hit", "other", "walk", "both threads");
+    std::set<uint64_t> rows;
+    for (const auto *h : {&r.trace_hit, &r.other_repair, &r.walk, &r.both}) {
+      for (const auto &bin : *h) rows.insert(bin.first);
+    }
+    auto count = [](const std::map<uint64_t, uint64_t> &h, uint64_t bin) {
+      auto it = h.find(bin);
+      return it == h.end() ? 0 : it->second;
+    };
+    for (uint64_t bin : rows) {
+      std::printf("  %8" PRIu64 " %12" PRIu64 " %12" PRIu64 " %12" PRIu64 " %12" PRIu64 "\n", bin,
+                  count(r.trace_hit, bin), count(r.other_repair, bin), count(r.walk, bin), count(r.both, bin));
+    }
+    std::printf("  %8s %12" PRIu64 " %12" PRIu64 " %12" PRIu64 " %12" PRIu64 "   unclassified %" PRIu64 "\n", "events",
+                total(r.trace_hit), total(r.other_repair), total(r.walk), total(r.both), r.unclassified);
+    std::printf("  trace hit: single trace-exit repairs with a held checkpoint whose correct-path request hit;\n"
+                "  walk: walk cycles plus one\n");
+  } else {
+    std::printf("  repair latency histogram not sampled (--repair-probe)\n");
+  }
+
+  // other thread's rate
+  uint64_t in_renamed = 0;
+  uint64_t in_cycles = 0;
+  uint64_t out_renamed = 0;
+  uint64_t out_cycles = 0;
+  bool snapshot = r.snapshot_pushed && r.snapshot[0].done && r.snapshot[3].done;
+  for (unsigned k = 0; k < NumThreads; k++) {
+    if (!r.window_cycles[k]) continue;
+    uint64_t renamed = snapshot ? r.snapshot[2 * k].read : counters_[k][DSC_CNT_RENAMED];
+    uint64_t cycles = snapshot ? r.snapshot[2 * k + 1].read : counters_[k][DSC_CNT_CYCLES];
+    in_renamed += r.window_renamed[k];
+    in_cycles += r.window_cycles[k];
+    out_renamed += renamed - std::min(renamed, r.window_renamed[k]);
+    out_cycles += cycles - std::min(cycles, r.window_cycles[k]);
+  }
+  double in_rate = in_cycles ? static_cast<double>(in_renamed) / static_cast<double>(in_cycles) : 0.0;
+  double out_rate = out_cycles ? static_cast<double>(out_renamed) / static_cast<double>(out_cycles) : 0.0;
+  double kept = out_rate > 0.0 ? in_rate / out_rate : 0.0;
+  if (options_.repair_probe) {
+    std::printf("  %-34s %10.3f   uops a cycle over %" PRIu64 " windows of %" PRIu64 " cycles\n",
+                "other thread in repair windows", in_rate, r.windows, in_cycles);
+    std::printf("  %-34s %10.3f   while both threads run\n", "other thread outside them", out_rate);
+    std::printf("  %-34s %9.1f%%   target >= 90%%\n", "other thread's rate kept", 100.0 * kept);
+  }
+
+  // walks
+  uint64_t walks = sum(DSC_CNT_WALKS);
+  double walk_rate = r.walk_cycles_total ? static_cast<double>(r.walk_uops_total) / r.walk_cycles_total : 0.0;
+  std::printf("  %-34s %10" PRIu64 " counted, %" PRIu64 " sampled (%" PRIu64 " uops in %" PRIu64 " walk cycles)\n",
+              "walks", walks, total(r.walk), r.walk_uops_total, r.walk_cycles_total);
+  std::printf("  %-34s %10.3f   uops of the thread up to the branch per walk cycle\n", "walk rate", walk_rate);
+
+  // corner cases
+  struct Corner {
+    const char *name;
+    uint64_t count;
+    const char *text;
+  };
+  const Corner corners[] = {
+      {"first-exit", r.first_exit_in_rename, "exits at a trace's first branch, later trace uops not dispatched"},
+      {"simultaneous", r.simultaneous, "mispredicts of both threads in one cycle"},
+      {"simultaneous-walk", r.simultaneous_mid_walk, "of these with one thread mid-walk"},
+      {"trap-mid-trace", r.trap_mid_trace, "traps in mid-trace after a later trace uop completed"},
+      {"fencei-read-fill", r.invalidate_read_fill, "invalidates meeting an F2 hit and an install notice"},
+      {"asid-same-pc", r.context_hits, "hits at a PC installed under the other context"},
+  };
+  std::printf("  %-34s %10" PRIu64 " (%" PRIu64 " with later trace uops not dispatched)\n",
+              "exits at a trace's first branch", r.first_exit, r.first_exit_in_rename);
+  std::printf("  %-34s %10" PRIu64 " (%" PRIu64 " mid-walk, %" PRIu64 " starting a walk)\n",
+              "simultaneous mispredicts", r.simultaneous, r.simultaneous_mid_walk, r.simultaneous_walk_start);
+  std::printf("  %-34s %10" PRIu64 " (%" PRIu64 " in mid-trace after a later uop completed)\n", "traps at trace uops",
+              r.trace_traps, r.trap_mid_trace);
+  std::printf("  %-34s %10" PRIu64 " (%" PRIu64 " with an F2 hit, %" PRIu64 " with a notice, %" PRIu64 " with both)\n",
+              "trace-cache invalidates", r.invalidates, r.invalidate_read, r.invalidate_fill, r.invalidate_read_fill);
+  if (options_.asid_switch) {
+    std::printf("  %-34s %10" PRIu64 " requests, %" PRIu64 " hits at a PC installed under the other context\n",
+                "address-space switches", r.context_requests, r.context_hits);
+  }
+
+  // checks
+  if (options_.min_repair_samples) {
+    Check &c = check("repair samples");
+    if (total(r.trace_hit) < options_.min_repair_samples) {
+      c.failed = true;
+      fail(NoCheck, "%" PRIu64 " trace-exit repairs sampled, at least %u needed", total(r.trace_hit),
+           options_.min_repair_samples);
+    }
+  }
+  if (options_.expect_other_rate > 0.0) {
+    Check &c = check("target other thread's rate in repairs");
+    if (r.windows == 0 || kept < options_.expect_other_rate) {
+      c.failed = true;
+      fail(NoCheck, "other thread kept %.1f%% of its rename rate over %" PRIu64 " repair windows, target %.0f%%",
+           100.0 * kept, r.windows, 100.0 * options_.expect_other_rate);
+    }
+  }
+  if (options_.branchy) {
+    Check &c = check("walks under --branchy");
+    if (walks == 0) {
+      c.failed = true;
+      fail(NoCheck, "no walk counted, so the checkpoints never ran out");
+    }
+  }
+  for (const std::string &name : options_.expect_corners) {
+    Check &c = check("corner " + name);
+    const Corner *found = nullptr;
+    for (const Corner &corner : corners) {
+      if (name == corner.name) found = &corner;
+    }
+    if (!found) {
+      c.failed = true;
+      fail(NoCheck, "unknown corner case %s", name.c_str());
+    } else if (found->count == 0) {
+      c.failed = true;
+      fail(NoCheck, "corner case %s never reached (%s)", name.c_str(), found->text);
+    }
+  }
+}
+
+}  // namespace dsc

@@ -1,0 +1,93 @@
+// =============================================================================
+// recovery_stats.h : repair latency, walks and recovery corner cases
+// =============================================================================
+
+#ifndef RECOVERY_STATS_H
+#define RECOVERY_STATS_H
+
+#include <array>
+#include <cstdint>
+#include <map>
+#include <set>
+#include <string>
+#include <tuple>
+#include <unordered_map>
+
+namespace dsc {
+
+struct Neighborhood::Recovery {
+  // repair probe
+  enum class Phase { Idle, Before, Armed, After };
+  Phase phase = Phase::Idle;
+  std::array<bool, NumThreads> subject{};
+  uint64_t resolution = 0;
+  bool after_pushed = false;
+  bool valid = false;
+  std::array<std::array<ApbOp, 4>, NumThreads> before{};
+  std::array<std::array<ApbOp, 4>, NumThreads> after{};
+  std::array<ApbOp, 4> renamed{};
+  std::array<bool, NumThreads> trace{};
+  std::array<bool, NumThreads> ckpt_valid{};
+  std::array<bool, NumThreads> request_taken{};
+  std::array<bool, NumThreads> hit{};
+  std::array<uint64_t, NumThreads> walk_uops{};
+  std::array<uint64_t, NumThreads> last_mispredict{};
+  unsigned next_subject = 0;
+
+  // histograms by latency in cycles
+  std::map<uint64_t, uint64_t> trace_hit;
+  std::map<uint64_t, uint64_t> other_repair;
+  std::map<uint64_t, uint64_t> walk;
+  std::map<uint64_t, uint64_t> both;
+  uint64_t unclassified = 0;
+  uint64_t walk_uops_total = 0;
+  uint64_t walk_cycles_total = 0;
+
+  // other thread's renamed uops inside repair windows, by that thread
+  std::array<uint64_t, NumThreads> window_renamed{};
+  std::array<uint64_t, NumThreads> window_cycles{};
+  uint64_t windows = 0;
+  bool snapshot_pushed = false;
+  uint64_t snapshot_cycle = UINT64_MAX;
+  std::array<ApbOp, 2 * NumThreads> snapshot{};
+
+  // resolutions held for pairing, by the cycle they were first due
+  std::unordered_map<const Exec *, uint64_t> held_since;
+
+  // walks the harness can foresee (no checkpoint named)
+  std::array<uint64_t, NumThreads> walk_start{};
+  std::array<uint64_t, NumThreads> walk_end{};
+
+  // corner cases
+  uint64_t first_exit = 0;
+  uint64_t first_exit_in_rename = 0;
+  uint64_t simultaneous = 0;
+  uint64_t simultaneous_mid_walk = 0;
+  uint64_t simultaneous_walk_start = 0;
+  uint64_t trace_traps = 0;
+  uint64_t trap_mid_trace = 0;
+  uint64_t invalidates = 0;
+  uint64_t invalidate_read = 0;
+  uint64_t invalidate_fill = 0;
+  uint64_t invalidate_read_fill = 0;
+  uint64_t invalidate_cycle = UINT64_MAX;
+  std::array<unsigned, NumThreads> fetch_id{};
+  std::array<unsigned, NumThreads> generation{};
+  std::array<bool, NumThreads> committed_trace{};
+
+  // address-space contexts
+  std::array<unsigned, NumThreads> sfences{};
+  std::set<std::tuple<unsigned, uint64_t, unsigned>> notices;
+  std::set<std::tuple<unsigned, uint64_t, unsigned>> notices_before;
+  std::set<std::tuple<unsigned, uint64_t, unsigned>> noticed_ever;
+  bool request_taken_last = false;
+  unsigned request_thread = 0;
+  uint64_t request_pc = 0;
+  unsigned request_ctx = 0;
+  uint64_t context_requests = 0;
+  uint64_t context_hits = 0;
+};
+
+}  // namespace dsc
+
+#endif
