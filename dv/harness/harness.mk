@@ -25,10 +25,9 @@ RISCV_COMMON    := $(RISCV_CRT0) $(CASES_DIR)/link.ld $(CASES_DIR)/test.h
 
 LOOP_BODIES     := 5 9 13 16 24
 C_PROGRAMS      := qsort sha fp branchy longmix
-ASM_PROGRAMS    := trap fencei rvc trapmid firstexit asid fencefill
+ASM_PROGRAMS    := trap fencei rvc trapmid firstexit asid fencefill repairloop
 HARNESS_ELFS    := $(addprefix $(HARNESS_PROGS)/,$(addsuffix .elf,$(C_PROGRAMS) $(ASM_PROGRAMS))) \
-                   $(foreach body,$(LOOP_BODIES),$(HARNESS_PROGS)/loop$(body).elf) \
-                   $(HARNESS_PROGS)/repair16.elf
+                   $(foreach body,$(LOOP_BODIES),$(HARNESS_PROGS)/loop$(body).elf)
 
 $(HARNESS_PROGS)/%.elf: $(CASES_DIR)/%.c $(RISCV_COMMON)
 	@mkdir -p $(@D)
@@ -41,11 +40,6 @@ $(HARNESS_PROGS)/%.elf: $(CASES_DIR)/%.S $(RISCV_COMMON)
 $(HARNESS_PROGS)/loop%.elf: $(CASES_DIR)/loop.S $(RISCV_COMMON)
 	@mkdir -p $(@D)
 	$(RISCV_CC) $(RISCV_CFLAGS) -DBODY=$* $(RISCV_LDFLAGS) $(RISCV_CRT0) $< -o $@
-
-# the 16-uop loop, long enough for a hundred sampled repairs a thread
-$(HARNESS_PROGS)/repair16.elf: $(CASES_DIR)/loop.S $(RISCV_COMMON)
-	@mkdir -p $(@D)
-	$(RISCV_CC) $(RISCV_CFLAGS) -DBODY=16 -DITERATIONS=6000 $(RISCV_LDFLAGS) $(RISCV_CRT0) $< -o $@
 
 .PHONY: harness-progs
 harness-progs: $(HARNESS_ELFS)

@@ -1,5 +1,5 @@
 # =============================================================================
-# firstexit.S : a resident trace whose first branch comes early
+# firstexit.S : a one-trace loop whose first branch alternates
 # =============================================================================
 
 #define PASSES 3000
@@ -12,49 +12,52 @@ main:
   li s2, 1
   li s3, 2
   li s4, 3
-  li s5, 4
+  li s5, 0
   li s6, 0
   li s7, 0x5a5a
   li s8, 0
   li s9, 1
   li s10, 0
-  li a4, 0
   la a0, data
   li t1, PASSES
 
-# The divide holds slots 2 to 5 in the scheduler, so that with a small
-# scheduler cap the later bundles of the trace wait while the branch in slot 1
-# resolves. The branch is never taken, and a wrong turn exits the trace there.
+# Both arms are three uops long, so every pass is one trace of 16 uops with
+# two branches, and traces of both directions of the first branch are
+# resident. A wrong turn at that branch exits a hit trace at exit 0. The
+# divide holds its consumers in the scheduler, so that with a small scheduler
+# cap the later bundles of the trace wait while the branch resolves.
   .align 3
 1:
   div s7, s7, s9
-  bnez a4, 3f
+  andi t0, t1, 1
+  bnez t0, 2f
   add s2, s2, s7
   xor s3, s3, s7
-  add s4, s4, s7
-  sub s5, s5, s7
+  j 3f
+2:
+  sub s2, s2, s7
+  or s3, s3, s7
+  addi s4, s4, 1
+3:
+  sd s7, 8(a0)
   ld a2, 0(a0)
-  sd s2, 8(a0)
   addi s6, s6, 1
   ld a3, 16(a0)
   sd s3, 24(a0)
   add s8, s8, a2
   xor s10, s10, a3
+  add s5, s5, a2
   addi t1, t1, -1
   bnez t1, 1b
 
   li a0, 2
   li t0, PASSES
-  bne s6, t0, 2f
+  bne s6, t0, 4f
   li a0, 0
-2:
+4:
   ld ra, 0(sp)
   addi sp, sp, 16
   ret
-
-3:
-  li a0, 3
-  j 2b
 
   .data
   .align 4

@@ -1,0 +1,64 @@
+# =============================================================================
+# repairloop.S : a one-trace loop with an alternating first branch
+# =============================================================================
+
+#define PASSES 6000
+
+  .text
+  .globl main
+main:
+  addi sp, sp, -16
+  sd ra, 0(sp)
+  li s2, 1
+  li s3, 2
+  li s4, 3
+  li s5, 0
+  li s6, 0
+  li s7, 0
+  li s8, 0
+  li s9, 0
+  li s10, 0
+  la a0, data
+  li t1, PASSES
+
+# Both arms are three uops long, so every pass is one trace of 16 uops with
+# two branches, and traces of both directions of the first branch are
+# resident. A wrong turn there is a trace-exit mispredict with a checkpoint
+# held, and the correct path continues at a trace start after the first few.
+  .align 3
+1:
+  andi t0, t1, 1
+  bnez t0, 2f
+  add s2, s2, s3
+  xor s4, s4, s2
+  j 3f
+2:
+  sub s2, s2, s3
+  or s4, s4, s2
+  addi s5, s5, 1
+3:
+  ld a2, 0(a0)
+  add s3, s3, a2
+  sd s2, 8(a0)
+  slli s6, s2, 2
+  xor s7, s7, s6
+  fcvt.d.l f4, s2
+  add s8, s8, s4
+  or s9, s9, s3
+  sub s10, s10, s7
+  addi t1, t1, -1
+  bnez t1, 1b
+
+  li a0, 2
+  li t0, PASSES / 2
+  bne s5, t0, 4f
+  li a0, 0
+4:
+  ld ra, 0(sp)
+  addi sp, sp, 16
+  ret
+
+  .data
+  .align 3
+data:
+  .dword 1, 0
