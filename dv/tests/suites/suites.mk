@@ -64,9 +64,52 @@ TOP_MEASURE := --seed 41 --mispredict 0 --measure-from 2500 --measure-cycles 200
                --expect-rename-rate 5.0 --expect-map-reads 0.7
 $(foreach body,5 9 13 16 24,$(eval $(call top_suite,rate-loop$(body),--t0 $(P)/loop$(body).elf --t1 $(P)/loop$(body).elf $(TOP_MEASURE),41)))
 
-# repair latency while a checkpoint is held, the other thread running; loop16
-# is one trace an iteration, so the correct path after its exit is a hit
-$(eval $(call top_suite,repair,--t0 $(P)/loop16.elf --t1 $(P)/qsort.elf --spike --seed 42 --mispredict 0.06 --expect-repair-latency 2,42))
+endif
+
+# -----------------------------------------------------------------------------
+# Mispredict recovery
+# -----------------------------------------------------------------------------
+
+# the customer's command line, load misses off until the load-miss model lands
+$(eval $(call top_suite,customer,--t0 $(P)/qsort.elf --t1 $(P)/sha.elf --seed 7 --mispredict 0.06 --l1miss 0 --spike,7))
+
+# fixed seeds with stalls, wrong-path rates from 0.02 to 0.25, every program
+$(eval $(call top_suite,recovery-random-1,--t0 $(P)/qsort.elf --t1 $(P)/loop5.elf --spike --seed 101 --mispredict 0.02 --stall 0.1,101))
+$(eval $(call top_suite,recovery-random-2,--t0 $(P)/sha.elf --t1 $(P)/loop9.elf --spike --seed 102 --mispredict 0.04 --stall 0.2,102))
+$(eval $(call top_suite,recovery-random-3,--t0 $(P)/fp.elf --t1 $(P)/loop13.elf --spike --seed 103 --mispredict 0.06 --stall 0.15,103))
+$(eval $(call top_suite,recovery-random-4,--t0 $(P)/branchy.elf --t1 $(P)/loop24.elf --spike --seed 104 --mispredict 0.08 --stall 0.25,104))
+$(eval $(call top_suite,recovery-random-5,--t0 $(P)/trap.elf --t1 $(P)/firstexit.elf --spike --seed 105 --mispredict 0.10 --stall 0.1,105))
+$(eval $(call top_suite,recovery-random-6,--t0 $(P)/fencei.elf --t1 $(P)/trapmid.elf --spike --seed 106 --mispredict 0.12 --stall 0.2,106))
+$(eval $(call top_suite,recovery-random-7,--t0 $(P)/rvc.elf --t1 $(P)/asid.elf --spike --seed 107 --mispredict 0.15 --stall 0.3,107))
+$(eval $(call top_suite,recovery-random-8,--t0 $(P)/fencefill.elf --t1 $(P)/loop16.elf --spike --seed 108 --mispredict 0.20 --stall 0.15,108))
+$(eval $(call top_suite,recovery-random-9,--t0 $(P)/longmix.elf --t1 $(P)/repairloop.elf --spike --seed 109 --mispredict 0.25 --stall 0.2,109))
+
+# long runs, both threads busy throughout
+$(eval $(call top_suite,recovery-long-1,--t0 $(P)/longmix.elf --t1 $(P)/longmix.elf --spike --seed 111 --mispredict 0.06 --stall 0.1,111))
+$(eval $(call top_suite,recovery-long-2,--t0 $(P)/longmix.elf --t1 $(P)/repairloop.elf --spike --seed 112 --mispredict 0.15 --stall 0.2 --branchy,112))
+
+# checkpoints exhausted: walks counted and sampled
+$(eval $(call top_suite,recovery-walk,--t0 $(P)/branchy.elf --t1 $(P)/loop9.elf --spike --seed 51 --branchy --mispredict 0.15 --repair-probe,51))
+
+# both threads mispredicting in one cycle, one of them mid-walk
+$(eval $(call top_suite,corner-simultaneous-walk,--t0 $(P)/branchy.elf --t1 $(P)/branchy.elf --spike --seed 62 --branchy --mispredict 0.2 --pair-resolutions --expect-corner simultaneous-walk,62))
+
+ifeq ($(VARIANT),smt2)
+# repair latency and the other thread's rate, both threads on one-trace loops
+$(eval $(call top_suite,repair,--t0 $(P)/repairloop.elf --t1 $(P)/repairloop.elf --spike --seed 42 --mispredict 0.06 --repair-probe --expect-repair-latency 2 --min-repair-samples 100 --expect-other-rate 0.9,42))
+
+# an exit at a trace's first branch while its later bundles wait behind a
+# small scheduler cap
+$(eval $(call top_suite,corner-first-exit,--t0 $(P)/firstexit.elf --t1 $(P)/loop9.elf --spike --seed 61 --mispredict 0.2 --sched-cap0 8 --expect-corner first-exit,61))
+
+# load faults in mid-trace after later trace uops completed
+$(eval $(call top_suite,corner-trap-mid-trace,--t0 $(P)/trapmid.elf --t1 $(P)/loop9.elf --spike --seed 63 --mispredict 0 --expect-corner trap-mid-trace,63))
+
+# fence.i meeting an F2 read and an install notice
+$(eval $(call top_suite,corner-fencei-fill,--t0 $(P)/fencefill.elf --t1 $(P)/loop16.elf --spike --seed 64 --mispredict 0 --expect-corner fencei-read-fill,64))
+
+# two address spaces at the same PCs with sfence.vma between, paired resolutions
+$(eval $(call top_suite,corner-asid,--t0 $(P)/asid.elf --t1 $(P)/asid.elf --spike --seed 65 --mispredict 0.06 --asid-switch --pair-resolutions --expect-corner asid-same-pc --expect-corner simultaneous,65))
 endif
 
 # -----------------------------------------------------------------------------
