@@ -75,21 +75,23 @@ No.   Failing case                                  Severity  Fix or reason for 
       both threads resolve in one cycle, one of               are repaired in cycle 1 and thread 0 goes     test (dv/unit/dsc_rob): partial flush at
       them is always served in cycle 3.                       first, because R1 takes one thread a cycle.   resolution, an older resolution in the flush
                                                               Thread 1's bundle enters R1 in cycle 3, a     cycle, and walks with the other thread
-                                                              limit of the specification, and the harness   running. The lookup and R1 priority is not
-                                                              reports these events apart.                   yet covered. Planned: top-level
-                                                                                                            repair-latency measurement per event with
-                                                                                                            the other thread running, and a top-level
-                                                                                                            directed test of simultaneous resolutions
-                                                                                                            with one thread mid-walk.
+                                                              limit of the specification, and the harness   running. Top-level repair suite: repair
+                                                              reports these events apart.                   latency per event, apart for single repairs,
+                                                                                                            walks and resolutions of both threads, and
+                                                                                                            the other thread's rate during repairs
+                                                                                                            (failing). Top-level
+                                                                                                            corner-simultaneous-walk suite: resolutions
+                                                                                                            of both threads in one cycle, one thread
+                                                                                                            mid-walk (failing).
 12    With ROB rows of 8 freed only at their last   Medium    56 rows of 4, so head and tail rows strand    ROB unit test (dv/unit/dsc_rob): full ROB
       commit, two threads with head rows of 7                 at most 12 entries, plus up to 3 in the cut   with partial rows, and random traffic with
       committed uops behind a miss and tail rows              row of each partial flush until the head      walks, caps and cut rows.
       of 1 strand 28 of 224 entries.                          passes them. The caps count whole rows.
 13    A trace built in one address space hits a     High      Requests, decode groups, captured uops and    dsc_tc unit test of the tag compare with the
       lookup from another address space at the                trace tags carry the address-space context,   context, and the dsc_tfill drop on a context
-      same virtual PC, and the engine renames the             and a hit needs the whole context to match.   change. Planned: top-level test with two
-      other program's code.                                   sfence.vma invalidates the trace cache as     address spaces and sfence.vma.
-                                                              fence.i does.
+      same virtual PC, and the engine renames the             and a hit needs the whole context to match.   change. Top-level corner-asid suite: two
+      other program's code.                                   sfence.vma invalidates the trace cache as     contexts at the same PCs with sfence.vma
+                                                              fence.i does.                                 between them (failing).
 14    A thread without free registers holds its     High      A bundle is selected only when free tags,     dsc_tsel unit test of the reservation with
       bundle in the shared rename pipeline, and               ROB rows, bank entries and LSQ credits cover  tight resources; top-level caps suite.
       the other thread cannot rename behind it.               all of it, counting the bundles in R1 to D,

@@ -88,27 +88,47 @@ The top-level suites run ``obj_<variant>/Vdsc_top`` with the programs of
 ``dv/tests/cases/``. They are listed in ``dv/tests/suites/suites.mk`` and are
 described in the following table.
 
-=================  =========================================================
-Suite              What it checks
-=================  =========================================================
-qsort-sha-exact    qsort and sha against Spike with no mispredicts
-qsort-sha          The customer's command line, both threads against Spike
-trap-fencei        Traps with ecall and illegal instructions, a trap in the
-                   middle of a straight run, fence.i with modified code
-rvc-fp             Compressed code and FP kernels in several rounding modes
-branchy            Data-dependent branches and indirect jumps, checkpoint
-                   exhaustion
-random-0 to -15    Random harness timing and stalls, wrong-path rates of 0,
-                   0.02, 0.06 and 0.15, random initial state
-reset-rst          rst_n alone in mid-traffic, an access in the first cycle
-reset-preset       presetn alone in mid-traffic, an access in the first cycle
-caps               A thread held at a small cap while the other runs
-decode-only        The decode path alone
-trace-off          Trace path disabled by register
-slow-decode        Hits alternating with misses behind a slow decoder
-rate-loopN         Rename rate and map reads on trace-resident loops
-repair             Repair latency per event with the other thread running
-=================  =========================================================
+========================  =========================================================
+Suite                     What it checks
+========================  =========================================================
+qsort-sha-exact           qsort and sha against Spike with no mispredicts
+qsort-sha                 The customer's command line, both threads against Spike
+trap-fencei               Traps with ecall and illegal instructions, a trap in the
+                          middle of a straight run, fence.i with modified code
+rvc-fp                    Compressed code and FP kernels in several rounding modes
+branchy                   Data-dependent branches and indirect jumps, checkpoint
+                          exhaustion
+random-0 to -15           Random harness timing and stalls, wrong-path rates of 0,
+                          0.02, 0.06 and 0.15, random initial state
+reset-rst                 rst_n alone in mid-traffic, an access in the first cycle
+reset-preset              presetn alone in mid-traffic, an access in the first cycle
+caps                      A thread held at a small cap while the other runs
+decode-only               The decode path alone
+trace-off                 Trace path disabled by register
+slow-decode               Hits alternating with misses behind a slow decoder
+rate-loopN                Rename rate and map reads on trace-resident loops
+repair                    Repair latency per event with the other thread running,
+                          at most 2 cycles over at least 100 sampled trace-exit
+                          repairs, and at least 90% of the other thread's rate
+customer                  The customer's command line with load misses off
+recovery-random-1 to -9   Random harness timing with stalls, wrong-path rates
+                          from 0.02 to 0.25, every test program, random initial
+                          state
+recovery-long-1, -2       Runs of more than 200,000 cycles, both threads busy
+recovery-walk             Checkpoint exhaustion, walks counted and sampled, the
+                          walk rate
+corner-first-exit         An exit at a trace's first branch while later uops of
+                          the trace are not yet dispatched
+corner-simultaneous-walk  Mispredicts of both threads in one cycle, one of them
+                          mid-walk
+corner-trap-mid-trace     A load fault in mid-trace after later trace uops have
+                          completed
+corner-fencei-fill        fence.i committing while a hit is in F2 and a retired
+                          block waits for its install
+corner-asid               Two address-space contexts at the same PCs with
+                          sfence.vma between them, resolutions of both threads
+                          in one cycle
+========================  =========================================================
 
 Besides the Spike comparison, the harness holds the transaction-level
 reference model of the engine. It checks that each issued source tag names the
@@ -118,6 +138,57 @@ maps one tag twice, and that each uop completes and retires once, in program
 order, on the correct path only, with precise traps. The free lists are not
 visible at the ports, so the partition of free, mapped and awaiting-release
 tags is checked by the rename tests and the free-list checker instead.
+
+Repair latency is read from the event counters. With ``--repair-probe`` the
+harness holds a sampled mispredict resolution until its thread's repair and
+walk counters have been read, presents it in the setup cycle of a read of the
+other thread's ``CntRenamed``, reads that counter three more times, and reads
+the repair and walk counters again 64 cycles after the resolution. An event
+with exactly one repair or walk between the reads goes into one of four
+histograms: single trace-exit repairs with a held checkpoint whose correct-path
+request hit in cycle 1 (the condition of the 2-cycle target), other single
+repairs, walks, and repairs of resolutions of both threads in one cycle. The
+latency of a walk is taken as its walk cycles plus one. The other thread's
+rate in a window from the resolution to the cycle before the bundle, rounded up
+to the two-cycle grid of the reads, is compared with its rate outside the
+windows while both threads run. The walk rate is the number of the thread's
+uops up to the branch divided by the walk cycles.
+
+The corner-case suites name their events with ``--expect-corner``. Each event
+is counted as the following table shows, and a suite fails when its count is
+zero.
+
+========================  =====================================================
+Event                     Counted when
+========================  =====================================================
+first-exit                A trace-path mispredict at exit 0 is presented while
+                          a later memory uop of the same trace has no LSQ
+                          allocation yet
+simultaneous              Both resolution lanes present a mispredict
+simultaneous-walk         Both lanes present a mispredict while one thread is
+                          in a walk the harness started without a checkpoint
+trap-mid-trace            A trap is reported at a trace uop whose older uop of
+                          the same trace has committed and whose younger uop of
+                          the same trace has completed
+fencei-read-fill          A fence.i or sfence.vma commits in a cycle with a hit
+                          response in F2 while a decode block that retired in
+                          the last 64 cycles has no install notice yet
+asid-same-pc              A hit at a PC whose trace was also installed under
+                          the thread's other context
+========================  =====================================================
+
+With ``--asid-switch`` the harness gives each thread the context ASID 1 with
+translation on, and switches between ASID 1 and 2 at each committed
+sfence.vma. The reference model has no address translation, so both contexts
+map the same code. Every install notice must carry the thread's context and
+every hit needs a notice in the request's context.
+
+A fill line is written only in a cycle without an accepted lookup, and no
+lookup is accepted in an invalidate cycle, so a fill waiting for its write
+meets the F2 read of that cycle. The dropped fill gives no notice, so the
+harness counts it from the retired decode blocks that have none. It also
+checks that every install notice after an invalidate belongs to a block whose
+first uop retired after it.
 
 =================
 4 Review Cases

@@ -499,7 +499,10 @@ void Neighborhood::observe_front_end(const PinsIn &in, const PinsOut &out) {
   if (presented_group_ && out.dec_ready[presented_group_thread_]) {
     ThreadState &t = threads_[presented_group_thread_];
     Block &b = t.blocks.front();
-    for (size_t i = 0; i < presented_group_size_; i++) deliver(t, b.instrs[b.next + i], b.fetch_id, false);
+    for (size_t i = 0; i < presented_group_size_; i++) {
+      deliver(t, b.instrs[b.next + i], b.fetch_id, false);
+      t.flight.back()->block_start = b.next + i == 0;
+    }
     b.next += presented_group_size_;
     t.groups++;
     if (b.next == b.instrs.size()) t.blocks.pop_front();

@@ -92,6 +92,7 @@ struct DynUop {
   PathInstr path;
   unsigned fetch_id = 0;
   bool trace = false;
+  bool block_start = false;
   bool stale = false;
   bool squashed = false;
 

@@ -20,6 +20,9 @@ constexpr uint64_t PcMask = (1ull << PcWidth) - 1;
 constexpr uint64_t ProbeGap = 64;
 constexpr uint64_t ProbeSettle = 64;
 
+// a decode block whose start retired this recently may still be in the fill unit
+constexpr uint64_t InstallWindow = 64;
+
 // a resolution held for pairing is presented alone after this many cycles
 constexpr uint64_t PairHold = 40;
 
@@ -337,6 +340,14 @@ void Neighborhood::recovery_presented(const PinsIn &in, const bool *mispredicts)
 
 void Neighborhood::recovery_commit(ThreadState &t, const DynPtr &u) {
   Recovery &r = *recovery_;
+  if (!u->trace && u->block_start) {
+    auto key = std::make_pair(t.thread, u->path.uop.pc & PcMask);
+    r.block_retired[key] = cycle_;
+    r.awaiting_install.emplace_back(key, cycle_);
+  }
+  while (!r.awaiting_install.empty() && r.awaiting_install.front().second + InstallWindow < cycle_) {
+    r.awaiting_install.pop_front();
+  }
   r.fetch_id[t.thread] = u->fetch_id;
   r.generation[t.thread] = u->generation;
   r.committed_trace[t.thread] = u->trace;
@@ -418,16 +429,24 @@ void Neighborhood::recovery_observe(const PinsIn &in, const PinsOut &out) {
 
   if (!trace_ports_) return;
 
-  // invalidate meeting an F2 read and an install notice
+  // Invalidate meeting an F2 read and a fill. A fill is written only in a
+  // cycle without an accepted lookup, and none is accepted in the invalidate
+  // cycle, so a fill waiting for its write meets the F2 read there. Such a fill
+  // is not visible at the ports, so it is counted from the decode blocks that
+  // retired and have no install notice yet.
   if (r.invalidate_cycle == cycle_) {
     bool read = out.tresp_valid && out.tresp_hit;
+    bool pending = !r.awaiting_install.empty();
     r.invalidate_read += read;
     r.invalidate_fill += out.fill_valid;
-    r.invalidate_read_fill += read && out.fill_valid;
+    r.invalidate_pending += pending;
+    r.invalidate_read_pending += read && pending;
+    r.awaiting_install.clear();
   }
 
   // contexts of install notices and hits
   Check &contexts = check("address-space contexts");
+  if (r.invalidates) check("installs after invalidates");
   if (out.fill_valid && out.fill_thread < NumThreads) {
     unsigned thread = out.fill_thread;
     auto key = std::make_tuple(thread, out.fill_pc & PcMask, out.fill_ctx.bits());
@@ -440,6 +459,20 @@ void Neighborhood::recovery_observe(const PinsIn &in, const PinsOut &out) {
            out.fill_ctx.bits(), now);
     }
     (cycle_ == r.invalidate_cycle ? r.notices_before : r.notices).insert(key);
+
+    // every trace installed after an invalidate was retired after it
+    auto block = std::make_pair(thread, out.fill_pc & PcMask);
+    auto retired = r.block_retired.find(block);
+    if (r.invalidate_cycle != UINT64_MAX && cycle_ > r.invalidate_cycle &&
+        (retired == r.block_retired.end() || retired->second <= r.invalidate_cycle)) {
+      check("installs after invalidates").failed = true;
+      fail(thread, "install notice at %010" PRIx64 " after the invalidate of cycle %" PRIu64
+                   ", its block last retired before it",
+           out.fill_pc, r.invalidate_cycle);
+    }
+    for (auto it = r.awaiting_install.begin(); it != r.awaiting_install.end();) {
+      it = it->first == block ? r.awaiting_install.erase(it) : it + 1;
+    }
     r.noticed_ever.insert(key);
   }
   if (out.tresp_valid && r.request_taken_last && out.tresp_hit) {
@@ -539,7 +572,7 @@ void Neighborhood::recovery_report() {
       {"simultaneous", r.simultaneous, "mispredicts of both threads in one cycle"},
       {"simultaneous-walk", r.simultaneous_mid_walk, "of these with one thread mid-walk"},
       {"trap-mid-trace", r.trap_mid_trace, "traps in mid-trace after a later trace uop completed"},
-      {"fencei-read-fill", r.invalidate_read_fill, "invalidates meeting an F2 hit and an install notice"},
+      {"fencei-read-fill", r.invalidate_read_pending, "invalidates meeting an F2 hit and a fill not yet written"},
       {"asid-same-pc", r.context_hits, "hits at a PC installed under the other context"},
   };
   std::printf("  %-34s %10" PRIu64 " (%" PRIu64 " with later trace uops not dispatched)\n",
@@ -548,8 +581,10 @@ void Neighborhood::recovery_report() {
               "simultaneous mispredicts", r.simultaneous, r.simultaneous_mid_walk, r.simultaneous_walk_start);
   std::printf("  %-34s %10" PRIu64 " (%" PRIu64 " in mid-trace after a later uop completed)\n", "traps at trace uops",
               r.trace_traps, r.trap_mid_trace);
-  std::printf("  %-34s %10" PRIu64 " (%" PRIu64 " with an F2 hit, %" PRIu64 " with a notice, %" PRIu64 " with both)\n",
-              "trace-cache invalidates", r.invalidates, r.invalidate_read, r.invalidate_fill, r.invalidate_read_fill);
+  std::printf("  %-34s %10" PRIu64 " (%" PRIu64 " with an F2 hit, %" PRIu64 " with a fill waiting, %" PRIu64
+              " with both, %" PRIu64 " with a notice)\n",
+              "trace-cache invalidates", r.invalidates, r.invalidate_read, r.invalidate_pending,
+              r.invalidate_read_pending, r.invalidate_fill);
   if (options_.asid_switch) {
     std::printf("  %-34s %10" PRIu64 " requests, %" PRIu64 " hits at a PC installed under the other context\n",
                 "address-space switches", r.context_requests, r.context_hits);

@@ -7,6 +7,7 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <map>
 #include <set>
 #include <string>
@@ -69,7 +70,10 @@ struct Neighborhood::Recovery {
   uint64_t invalidates = 0;
   uint64_t invalidate_read = 0;
   uint64_t invalidate_fill = 0;
-  uint64_t invalidate_read_fill = 0;
+  uint64_t invalidate_pending = 0;
+  uint64_t invalidate_read_pending = 0;
+  std::map<std::pair<unsigned, uint64_t>, uint64_t> block_retired;
+  std::deque<std::pair<std::pair<unsigned, uint64_t>, uint64_t>> awaiting_install;
   uint64_t invalidate_cycle = UINT64_MAX;
   std::array<unsigned, NumThreads> fetch_id{};
   std::array<unsigned, NumThreads> generation{};

@@ -2,8 +2,12 @@
 # fencefill.S : fence.i right behind newly retired blocks
 # =============================================================================
 
-#define PASSES     300
-#define ITERATIONS 6
+#ifndef PASSES
+#define PASSES     400
+#endif
+#ifndef ITERATIONS
+#define ITERATIONS 20
+#endif
 
   .macro routine name, step
 \name:

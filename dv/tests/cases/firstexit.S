@@ -19,13 +19,15 @@ main:
   li s9, 1
   li s10, 0
   la a0, data
+  la s11, 1f
   li t1, PASSES
 
-# Both arms are three uops long, so every pass is one trace of 16 uops with
-# two branches, and traces of both directions of the first branch are
-# resident. A wrong turn at that branch exits a hit trace at exit 0. The
-# divide holds its consumers in the scheduler, so that with a small scheduler
-# cap the later bundles of the trace wait while the branch resolves.
+# Both arms are three uops long, and the pass ends in an indirect jump that
+# ends every trace, so traces start at the top of the pass or at a repair's
+# target, and traces of both directions of the first branch are resident. A
+# wrong turn at that branch exits a hit trace at exit 0. The divide holds its
+# consumers in the scheduler, so that with a small scheduler cap the later
+# bundles of the trace wait while the branch resolves.
   .align 3
 1:
   div s7, s7, s9
@@ -46,10 +48,11 @@ main:
   sd s3, 24(a0)
   add s8, s8, a2
   xor s10, s10, a3
-  add s5, s5, a2
   addi t1, t1, -1
-  bnez t1, 1b
+  beqz t1, 5f
+  jr s11
 
+5:
   li a0, 2
   li t0, PASSES
   bne s6, t0, 4f

@@ -19,12 +19,14 @@ main:
   li s9, 0
   li s10, 0
   la a0, data
+  la s11, 1f
   li t1, PASSES
 
-# Both arms are three uops long, so every pass is one trace of 16 uops with
-# two branches, and traces of both directions of the first branch are
-# resident. A wrong turn there is a trace-exit mispredict with a checkpoint
-# held, and the correct path continues at a trace start after the first few.
+# Both arms are three uops long, and the pass ends in an indirect jump that
+# ends every trace, so traces start at the top of the pass or at a repair's
+# target, and traces of both directions of the first branch are resident. A
+# wrong turn there is a trace-exit mispredict with a checkpoint held, and its
+# correct path starts a trace that is resident after the first few.
   .align 3
 1:
   andi t0, t1, 1
@@ -47,8 +49,10 @@ main:
   or s9, s9, s3
   sub s10, s10, s7
   addi t1, t1, -1
-  bnez t1, 1b
+  beqz t1, 5f
+  jr s11
 
+5:
   li a0, 2
   li t0, PASSES / 2
   bne s5, t0, 4f

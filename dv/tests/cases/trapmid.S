@@ -39,14 +39,16 @@ main:
   li t1, PASSES
 
 # The load faults on odd passes only, so the even passes install the run as
-# one trace and the odd passes hit it. No uop after the load reads it.
+# one trace and the odd passes hit it. No uop after the load reads it. The
+# three branches after the load end every trace at the bottom of the pass, so
+# traces still start at the top after a trap. The two forward branches are
+# never taken, whatever path the front end follows.
   .align 3
   .option push
   .option norvc
 1:
   addi s2, s2, 1
   xor s3, s3, s2
-  add s5, s5, s3
   andi t0, t1, 1
   neg t0, t0
   xor t2, s6, a1
@@ -54,14 +56,16 @@ main:
   xor t2, t2, a1
   ld t5, 0(t2)
   addi s8, s8, 7
+  bnez zero, 3f
   add s9, s9, s2
+  bnez zero, 3f
   xor s8, s8, s4
-  addi s5, s5, -1
   and s4, s4, s3
   addi t1, t1, -1
   bnez t1, 1b
   .option pop
 
+3:
   li a0, 2
   li t0, PASSES / 2
   bne s10, t0, 2f

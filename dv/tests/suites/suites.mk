@@ -106,7 +106,7 @@ $(eval $(call top_suite,corner-first-exit,--t0 $(P)/firstexit.elf --t1 $(P)/loop
 $(eval $(call top_suite,corner-trap-mid-trace,--t0 $(P)/trapmid.elf --t1 $(P)/loop9.elf --spike --seed 63 --mispredict 0 --expect-corner trap-mid-trace,63))
 
 # fence.i meeting an F2 read and an install notice
-$(eval $(call top_suite,corner-fencei-fill,--t0 $(P)/fencefill.elf --t1 $(P)/loop16.elf --spike --seed 64 --mispredict 0 --expect-corner fencei-read-fill,64))
+$(eval $(call top_suite,corner-fencei-fill,--t0 $(P)/fencefill.elf --t1 $(P)/loop24.elf --spike --seed 64 --mispredict 0 --expect-corner fencei-read-fill,64))
 
 # two address spaces at the same PCs with sfence.vma between, paired resolutions
 $(eval $(call top_suite,corner-asid,--t0 $(P)/asid.elf --t1 $(P)/asid.elf --spike --seed 65 --mispredict 0.06 --asid-switch --pair-resolutions --expect-corner asid-same-pc --expect-corner simultaneous,65))
