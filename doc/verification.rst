@@ -114,7 +114,8 @@ customer                  The customer's command line with load misses off
 recovery-random-1 to -9   Random harness timing with stalls, wrong-path rates
                           from 0.02 to 0.25, every test program, random initial
                           state
-recovery-long-1, -2       Runs of more than 200,000 cycles, both threads busy
+recovery-long-1, -2       Long programs on both threads (longmix runs about 1.5
+                          million instructions), for more than 200,000 cycles
 recovery-walk             Checkpoint exhaustion, walks counted and sampled, the
                           walk rate
 corner-first-exit         An exit at a trace's first branch while later uops of
@@ -216,11 +217,11 @@ Case   Test                                               State
 9      dsc_rat line-boundary bundles; rate-loopN suites   run, loop16 only
                                                           passing
 10     dsc_sched mixed latencies on one port              run
-11     dsc_ckpt and dsc_rob repair and walk; repair       run, suite
-       suite, simultaneous resolutions                    failing
+11     dsc_ckpt and dsc_rob repair and walk; repair       run, suites
+       suite; corner-simultaneous-walk                    failing
 12     dsc_rob full ROB with partial rows                 run
-13     dsc_tc tag compare with context; top-level two     unit run,
-       address spaces and sfence.vma                      top planned
+13     dsc_tc tag compare with context; corner-asid       unit run,
+       suite, two contexts and sfence.vma                 top failing
 14     dsc_tsel tight resources; caps suite               run, suite
                                                           failing
 15     dsc_sched fill seven cycles after select;          run
