@@ -91,7 +91,7 @@ No.   Failing case                                  Severity  Fix or reason for 
       lookup from another address space at the                trace tags carry the address-space context,   context, and the dsc_tfill drop on a context
       same virtual PC, and the engine renames the             and a hit needs the whole context to match.   change. Top-level corner-asid suite: two
       other program's code.                                   sfence.vma invalidates the trace cache as     contexts at the same PCs with sfence.vma
-                                                              fence.i does.                                 between them (failing).
+                                                              fence.i does.                                 between them.
 14    A thread without free registers holds its     High      A bundle is selected only when free tags,     dsc_tsel unit test of the reservation with
       bundle in the shared rename pipeline, and               ROB rows, bank entries and LSQ credits cover  tight resources; top-level caps suite.
       the other thread cannot rename behind it.               all of it, counting the bundles in R1 to D,

@@ -220,8 +220,8 @@ Case   Test                                               State
 11     dsc_ckpt and dsc_rob repair and walk; repair       run, suites
        suite; corner-simultaneous-walk                    failing
 12     dsc_rob full ROB with partial rows                 run
-13     dsc_tc tag compare with context; corner-asid       unit run,
-       suite, two contexts and sfence.vma                 top failing
+13     dsc_tc tag compare with context; corner-asid       run
+       suite, two contexts and sfence.vma
 14     dsc_tsel tight resources; caps suite               run, suite
                                                           failing
 15     dsc_sched fill seven cycles after select;          run
