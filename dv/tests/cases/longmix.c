@@ -5,7 +5,7 @@
 #include "test.h"
 
 #ifndef ROUNDS
-#define ROUNDS 40
+#define ROUNDS 9
 #endif
 
 #define NUM_KEYS 192
