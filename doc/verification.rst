@@ -114,8 +114,8 @@ customer                  The customer's command line with load misses off
 recovery-random-1 to -9   Random harness timing with stalls, wrong-path rates
                           from 0.02 to 0.25, every test program, random initial
                           state
-recovery-long-1, -2       Long programs on both threads (longmix runs about 1.5
-                          million instructions), for more than 200,000 cycles
+recovery-long-1, -2       Long programs on both threads (longmix runs about
+                          350,000 instructions), for more than 200,000 cycles
 recovery-walk             Checkpoint exhaustion, walks counted and sampled, the
                           walk rate
 corner-first-exit         An exit at a trace's first branch while later uops of
