@@ -284,7 +284,7 @@ void Neighborhood::drive_front_end(PinsIn &in) {
       in.treq_pc = b.start_pc & PcMask;
       in.treq_dirs = b.dirs;
       in.treq_fetch_id = b.fetch_id;
-      in.treq_ctx = Ctx{};
+      in.treq_ctx = recovery_context(chosen);
       presented_request_ = true;
       presented_request_thread_ = chosen;
       lookup_turn_ = (chosen + 1) % NumThreads;
@@ -327,7 +327,7 @@ void Neighborhood::drive_front_end(PinsIn &in) {
       if (b.next + n < b.instrs.size() && serializing(b.instrs[b.next + n].uop)) break;
     }
     in.dec_thread = chosen;
-    in.dec_ctx = Ctx{};
+    in.dec_ctx = recovery_context(chosen);
     for (size_t i = 0; i < n; i++) {
       Uop u = b.instrs[b.next + i].uop;
       u.pc &= PcMask;
@@ -505,7 +505,10 @@ void Neighborhood::observe_front_end(const PinsIn &in, const PinsOut &out) {
   if (presented_group_ && out.dec_ready[presented_group_thread_]) {
     ThreadState &t = threads_[presented_group_thread_];
     Block &b = t.blocks.front();
-    for (size_t i = 0; i < presented_group_size_; i++) deliver(t, b.instrs[b.next + i], b.fetch_id, false);
+    for (size_t i = 0; i < presented_group_size_; i++) {
+      deliver(t, b.instrs[b.next + i], b.fetch_id, false);
+      t.flight.back()->block_start = b.next + i == 0;
+    }
     b.next += presented_group_size_;
     t.groups++;
     if (b.next == b.instrs.size()) t.blocks.pop_front();

@@ -35,12 +35,8 @@ const char *counter_name(unsigned k) {
     case DSC_CNT_WALK_CYCLES: return "walk cycles";
     case DSC_CNT_DECODE_ACTIVE: return "decode active";
     case DSC_CNT_COMMITS: return "commits";
-#ifdef DSC_CNT_BANK_GATED
     case DSC_CNT_BANK_GATED: return "bank cycles gated";
-#endif
-#ifdef DSC_CNT_TC_ENABLES
     case DSC_CNT_TC_ENABLES: return "trace-cache way enables";
-#endif
     default: return nullptr;
   }
 }
@@ -250,28 +246,21 @@ void Neighborhood::report_counters() {
   // power enables
   // The engine-wide counters sit in one thread's block and read zero in the
   // other, so the larger of the two is taken.
-  [[maybe_unused]] auto engine = [&](unsigned k) { return std::max(counters_[0][k], counters_[1][k]); };
-#ifdef DSC_CNT_TC_ENABLES
+  auto engine = [&](unsigned k) { return std::max(counters_[0][k], counters_[1][k]); };
   if (trace_ports_) {
     block.figure("trace-cache ways enabled per lookup", ratio(engine(DSC_CNT_TC_ENABLES), sum(DSC_CNT_LOOKUPS)), 3,
                  "of 4 ways");
   } else {
     block.missing("trace-cache ways enabled per lookup", "no trace path in this build");
   }
-#else
-  block.missing("trace-cache ways enabled per lookup", "not counted by this engine");
-#endif
-#ifdef DSC_CNT_BANK_GATED
   block.figure("scheduler bank-cycles gated", ratio(engine(DSC_CNT_BANK_GATED), SchedBanks * cycles), 3);
-#else
-  block.missing("scheduler bank-cycles gated", "not counted by this engine");
-#endif
 
   std::string title = format("Counters over %" PRIu64 " cycles", cycles);
   if (options_.measure_cycles) {
     title += format(", window from run cycle %" PRIu64, options_.measure_from);
   }
   block.print(title);
+  recovery_report();
 
   // Targets asked for on the command line
   bool window_done = window_.open && window_.closed && window_.cycles > 0;

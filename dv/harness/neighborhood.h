@@ -70,6 +70,14 @@ struct Options {
   bool expect_replay_branch = false;
   bool expect_demotion = false;
   uint64_t min_cycles = 0;
+
+  // recovery measurement and steering
+  bool repair_probe = false;
+  unsigned min_repair_samples = 0;
+  double expect_other_rate = 0.0;
+  bool pair_resolutions = false;
+  bool asid_switch = false;
+  std::vector<std::string> expect_corners;
 };
 
 void resolve_load_rates(Options &options);
@@ -103,6 +111,7 @@ struct DynUop {
   PathInstr path;
   unsigned fetch_id = 0;
   bool trace = false;
+  bool block_start = false;
   bool stale = false;
   bool squashed = false;
 
@@ -273,6 +282,7 @@ struct ThreadState {
 class Neighborhood {
  public:
   Neighborhood(Engine &engine, const Options &options);
+  ~Neighborhood();
 
   // Runs the programs to their end; returns the process exit status
   int run();
@@ -342,6 +352,7 @@ class Neighborhood {
     bool done = false;
     uint32_t read = 0;
     bool error = false;
+    uint64_t cycle = 0;
   };
   // One-cycle repair latency, read from the counters around each repair
   struct RepairSample {
@@ -370,6 +381,18 @@ class Neighborhood {
   void note_dispatched(ThreadState &t, const DynPtr &uop);
   void note_issued(const DynPtr &uop);
   void note_squashed(const DynPtr &uop);
+  // recovery measurement and corner cases (recovery_stats.cpp)
+  struct Recovery;
+  std::unique_ptr<Recovery> recovery_;
+  void recovery_drive();
+  bool recovery_hold(unsigned thread, const ExecPtr &exec);
+  void recovery_presented(const PinsIn &in, const bool *mispredicts);
+  void recovery_before_flush(const PinsOut &out);
+  void recovery_commit(ThreadState &t, const DynPtr &uop);
+  void recovery_observe(const PinsIn &in, const PinsOut &out);
+  void recovery_report();
+  Ctx recovery_context(unsigned thread) const;
+  bool resolution_mispredicts(const ExecPtr &exec) const;
 
   // results; a failure of thread NoCheck marks only the check set by its caller
   static constexpr int NoCheck = -2;
@@ -514,5 +537,7 @@ class Neighborhood {
 };
 
 }  // namespace dsc
+
+#include "recovery_stats.h"
 
 #endif
