@@ -7,7 +7,7 @@ dsc_ckpt_SEEDS   ?= 1 2 3
 dsc_ckpt_VFLAGS  := --binary -j 8 --timing --assert --x-initial unique -Wno-fatal \
                     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
                     --top-module tb_dsc_ckpt -Mdir $(dsc_ckpt_BUILD)/obj
-dsc_ckpt_SOURCES := rtl/pkg/dsc_pkg.sv \
+dsc_ckpt_SOURCES := rtl/pkg/dsc_pkg.sv dv/unit/dsc_tb_pkg.sv \
                     rtl/if/dsc_bundle_if.sv rtl/if/dsc_ckpt_if.sv rtl/if/dsc_event_if.sv \
                     rtl/if/dsc_flush_if.sv rtl/if/dsc_head_if.sv rtl/if/dsc_resolve_if.sv \
                     rtl/if/dsc_walk_if.sv \

@@ -4,6 +4,7 @@
 
 module tb_dsc_free;
   import dsc_pkg::*;
+  import dsc_tb_pkg::*;
 
   // ===========================================================================
   // Clock, reset and the unit
@@ -36,22 +37,6 @@ module tb_dsc_free;
   // Random numbers and failures
   // ===========================================================================
 
-  int unsigned rng_state;
-
-  function automatic int unsigned rnd();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
-  endfunction
-
-  function automatic int rnd_range(int low, int high);
-    return low + int'(rnd() % 32'(high - low + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return int'(rnd() % 100) < percent;
-  endfunction
 
   string test_name = "dsc_free";
   int errors = 0;
@@ -479,8 +464,7 @@ module tb_dsc_free;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
-    rng_state = 32'h2545f491 ^ 32'(seed);
-    rng_state = (rng_state == 0) ? 1 : rng_state;
+    rng_seed(32'h2545f491 ^ 32'(seed));
     rst_n = 1'b0;
     drive_idle();
     model_reset();

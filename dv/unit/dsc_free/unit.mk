@@ -7,7 +7,7 @@ dsc_free_SEEDS   ?= 1 2 3
 dsc_free_VFLAGS  := --binary -j 8 --timing --assert --x-initial unique -Wno-fatal \
                     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
                     --top-module tb_dsc_free -Mdir $(dsc_free_BUILD)/obj
-dsc_free_SOURCES := rtl/pkg/dsc_pkg.sv \
+dsc_free_SOURCES := rtl/pkg/dsc_pkg.sv dv/unit/dsc_tb_pkg.sv \
                     rtl/if/dsc_alloc_if.sv rtl/if/dsc_avail_if.sv rtl/if/dsc_flush_if.sv \
                     rtl/if/dsc_head_if.sv rtl/if/dsc_release_if.sv \
                     rtl/rename/dsc_free_list.sv rtl/rename/dsc_free.sv \

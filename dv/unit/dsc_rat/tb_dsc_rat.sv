@@ -4,6 +4,7 @@
 
 module tb_dsc_rat;
   import dsc_pkg::*;
+  import dsc_tb_pkg::*;
 
   // ===========================================================================
   // Clock, reset and the block
@@ -47,22 +48,6 @@ module tb_dsc_rat;
   // Random numbers
   // ===========================================================================
 
-  int unsigned rng_state;
-
-  function automatic int unsigned rnd();
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
-  endfunction
-
-  function automatic int rnd_range(int low, int high);
-    return low + int'(rnd() % 32'(high - low + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return int'(rnd() % 100) < percent;
-  endfunction
 
   // ===========================================================================
   // Failure reporting
@@ -1188,8 +1173,7 @@ module tb_dsc_rat;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
-    rng_state = 32'h9e3779b9 ^ 32'(seed);
-    rng_state = (rng_state == 0) ? 1 : rng_state;
+    rng_seed(32'h9e3779b9 ^ 32'(seed));
     for (int t = 0; t < NumThreads; t++) begin
       line_parity[t] = 1'b0;
     end

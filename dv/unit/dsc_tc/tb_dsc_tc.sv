@@ -4,6 +4,7 @@
 
 module tb_dsc_tc;
   import dsc_pkg::*;
+  import dsc_tb_pkg::*;
 
   localparam int Sets = TcSets;
   localparam int Ways = TcWays;
@@ -71,14 +72,10 @@ module tb_dsc_tc;
   // Failure reporting
   // ===========================================================================
 
-  int    errors = 0;
-  string first_error = "";
-  int    cycle = 0;
+  int cycle = 0;
 
   task automatic fail(string msg);
-    if (errors == 0) first_error = $sformatf("cycle %0d: %s", cycle, msg);
-    errors++;
-    if (errors < 10) $display("ERROR cycle %0d: %s", cycle, msg);
+    log_error(cycle, msg);
   endtask
 
   always @(posedge clk) cycle <= cycle + 1;

@@ -7,7 +7,7 @@ dsc_tc_SEEDS   ?= 1 2
 dsc_tc_VFLAGS  := --binary --timing --assert --x-initial unique -Wno-fatal -O2 \
                   --build-jobs 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
                   --top-module tb_dsc_tc -Mdir $(dsc_tc_BUILD)/obj
-dsc_tc_SOURCES := rtl/pkg/dsc_pkg.sv \
+dsc_tc_SOURCES := rtl/pkg/dsc_pkg.sv dv/unit/dsc_tb_pkg.sv \
                   rtl/if/dsc_line_if.sv rtl/if/dsc_fill_if.sv rtl/if/dsc_flush_if.sv \
                   rtl/if/dsc_resolve_if.sv rtl/if/dsc_ctrl_if.sv rtl/if/dsc_event_if.sv \
                   rtl/lib/dsc_ram.sv rtl/lib/dsc_clock_gate.sv \

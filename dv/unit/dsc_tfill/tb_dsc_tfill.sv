@@ -4,6 +4,7 @@
 
 module tb_dsc_tfill;
   import dsc_pkg::*;
+  import dsc_tb_pkg::*;
 
   localparam int WatchdogCycles = 400000;
   localparam int RobIds = RobRows * RobCols;
@@ -56,14 +57,10 @@ module tb_dsc_tfill;
   // Failure reporting
   // ===========================================================================
 
-  int    errors = 0;
-  string first_error = "";
-  int    cycle = 0;
+  int cycle = 0;
 
   task automatic fail(string msg);
-    if (errors == 0) first_error = $sformatf("cycle %0d: %s", cycle, msg);
-    errors++;
-    if (errors < 10) $display("ERROR cycle %0d: %s", cycle, msg);
+    log_error(cycle, msg);
   endtask
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -249,10 +246,7 @@ module tb_dsc_tfill;
   endfunction
 
   function automatic uop_t random_uop(pc_t pc, fu_e fu);
-    uop_t u;
-    logic [$bits(uop_t)-1:0] bits;
-    for (int i = 0; i < $bits(uop_t); i += 32) bits[i+:32] = $urandom;
-    u = bits;
+    uop_t u = random_uop_bits();
     u.pc = pc;
     u.fu = fu;
     u.rvc = $urandom_range(0, 3) == 0;

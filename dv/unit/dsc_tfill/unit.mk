@@ -7,7 +7,7 @@ dsc_tfill_SEEDS   ?= 1 2
 dsc_tfill_VFLAGS  := --binary --timing --assert --x-initial unique -Wno-fatal -O2 \
                   --build-jobs 0 --output-split 4000 --output-split-cfuncs 4000 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
                   --top-module tb_dsc_tfill -Mdir $(dsc_tfill_BUILD)/obj
-dsc_tfill_SOURCES := rtl/pkg/dsc_pkg.sv \
+dsc_tfill_SOURCES := rtl/pkg/dsc_pkg.sv dv/unit/dsc_tb_pkg.sv \
                   rtl/if/dsc_capture_if.sv rtl/if/dsc_commit_if.sv rtl/if/dsc_flush_if.sv \
                   rtl/if/dsc_resolve_if.sv rtl/if/dsc_ctrl_if.sv rtl/if/dsc_fill_if.sv \
                   rtl/lib/dsc_clock_gate.sv \

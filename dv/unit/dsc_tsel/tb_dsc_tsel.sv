@@ -4,6 +4,7 @@
 
 module tb_dsc_tsel;
   import dsc_pkg::*;
+  import dsc_tb_pkg::*;
 
   localparam int Entries = QueueLines;
   localparam int WatchdogCycles = 400000;
@@ -60,14 +61,10 @@ module tb_dsc_tsel;
   // Failure reporting
   // ===========================================================================
 
-  int    errors = 0;
-  string first_error = "";
-  int    cycle = 0;
+  int cycle = 0;
 
   task automatic fail(string msg);
-    if (errors == 0) first_error = $sformatf("cycle %0d: %s", cycle, msg);
-    errors++;
-    if (errors < 10) $display("ERROR cycle %0d: %s", cycle, msg);
+    log_error(cycle, msg);
   endtask
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -510,10 +507,7 @@ module tb_dsc_tsel;
   endfunction
 
   function automatic uop_t random_uop();
-    uop_t u;
-    logic [$bits(uop_t)-1:0] bits;
-    for (int i = 0; i < $bits(uop_t); i += 32) bits[i+:32] = $urandom;
-    u = bits;
+    uop_t u = random_uop_bits();
     u.fu = fu_e'($urandom_range(0, 12));
     return u;
   endfunction

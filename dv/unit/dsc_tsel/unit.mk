@@ -7,7 +7,7 @@ dsc_tsel_SEEDS   ?= 1 2
 dsc_tsel_VFLAGS  := --binary --timing --assert --x-initial unique -Wno-fatal -O2 \
                   --build-jobs 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
                   --top-module tb_dsc_tsel -Mdir $(dsc_tsel_BUILD)/obj
-dsc_tsel_SOURCES := rtl/pkg/dsc_pkg.sv \
+dsc_tsel_SOURCES := rtl/pkg/dsc_pkg.sv dv/unit/dsc_tb_pkg.sv \
                   rtl/if/dsc_line_if.sv rtl/if/dsc_bundle_if.sv rtl/if/dsc_flush_if.sv \
                   rtl/if/dsc_resolve_if.sv rtl/if/dsc_avail_if.sv rtl/if/dsc_ctrl_if.sv \
                   rtl/if/dsc_event_if.sv rtl/lib/dsc_clock_gate.sv \
