@@ -367,7 +367,10 @@ arrival.
 Retirement confirms captured uops in order, and a flush discards the squashed
 ones. A flush wins over a retirement in the same cycle. When a group finds no
 room, capture pauses until the next block start and the block being built is
-dropped. This is a capacity limit, not a fault.
+dropped. After such a loss, capture resumes only at a block start with room for
+six entries and a whole trace of 16 uops, so that a decode path that delivers
+faster than the encoder drains loses whole blocks rather than cutting every
+block it resumes at. This is a capacity limit, not a fault.
 
 Only a block whose uops have all retired is installed. A block that holds a
 mispredicted branch is dropped, even when the branch is its last uop, and so is

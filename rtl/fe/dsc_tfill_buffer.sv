@@ -201,10 +201,18 @@ module dsc_tfill_buffer
 
   // A group is taken only with room for a full one, so lane positions do not
   // depend on the room or on a squash, which keeps the age compare and the lane
-  // count off the entry write enables. A block that loses uops this way is
-  // dropped like any other cut block.
-  assign room     = count_now <= count_t'(Depth - BundleWidth);
-  assign group_ok = stage_valid && !stage_squash;
+  // count off the entry write enables. After a group is lost for room,
+  // capture resumes only at a block start with room for a whole trace.
+  // Otherwise a decode path that delivers faster than the encoder drains keeps
+  // the buffer at its limit, and every block it resumes at is cut.
+  logic                   room_group;
+  logic                   room_trace;
+  logic                   starved;
+
+  assign room_group = count_now <= count_t'(Depth - BundleWidth);
+  assign room_trace = count_now <= count_t'(Depth - BundleWidth - TraceSlots);
+  assign room       = (skip && starved) ? room_trace : room_group;
+  assign group_ok   = stage_valid && !stage_squash;
 
   always_comb begin
     logic seen_start;
@@ -389,6 +397,7 @@ module dsc_tfill_buffer
       ready_blocks <= '0;
       trim_mask    <= '0;
       skip         <= 1'b1;
+      starved      <= 1'b0;
     end else begin
       pending <= (pending & ~squash & ~confirmed) | written;
       bad <= (bad | marked) & ~written;
@@ -407,6 +416,11 @@ module dsc_tfill_buffer
         skip <= 1'b1;
       end else if (started) begin
         skip <= 1'b0;
+      end
+      if (overflow) begin
+        starved <= 1'b1;
+      end else if (started) begin
+        starved <= 1'b0;
       end
     end
   end
