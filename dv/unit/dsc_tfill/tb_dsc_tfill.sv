@@ -220,6 +220,8 @@ module tb_dsc_tfill;
 
   int malformed_rate = 10;
   int block_len_min = 1;
+  bit full_groups = 0;
+  int commit_delay = 2;
   int trace_path_rate = 30;
   int capture_rate = 35;
   int commit_rate = 60;
@@ -523,7 +525,7 @@ module tb_dsc_tfill;
           inflight[t].push_back(f);
         end
       end else begin
-        int n = $urandom_range(1, DecodeWidth);
+        int n = full_groups ? DecodeWidth : $urandom_range(1, DecodeWidth);
         if (current[t] < 0) begin
           current[t] = new_block(t);
           current_pos[t] = 0;
@@ -559,6 +561,10 @@ module tb_dsc_tfill;
           if (c.block_end) begin
             blocks[id].dispatched_all = 1;
             current[t] = -1;
+            if (full_groups && k + 1 < n) begin
+              current[t] = new_block(t);
+              current_pos[t] = 0;
+            end
           end
         end
       end
@@ -573,7 +579,7 @@ module tb_dsc_tfill;
       commit_if.thread = thread_t'(t);
       if ($urandom_range(0, 99) < commit_rate) begin
         int want = $urandom_range(1, CommitWidth);
-        while (n < want && inflight[t].size() > 0 && inflight[t][0].cycle < cycle - 2) begin
+        while (n < want && inflight[t].size() > 0 && inflight[t][0].cycle < cycle - commit_delay) begin
           flight_t f = inflight[t].pop_front();
           commit_if.valid[n] = 1;
           commit_if.lane[n] = '0;
@@ -763,7 +769,6 @@ module tb_dsc_tfill;
     if (!allow_overflow) fail("capture buffer overflowed in a run that must not");
     foreach (inflight[t][i])
       if (inflight[t][i].cycle == cycle - 1 && inflight[t][i].block >= 0) blocks[inflight[t][i].block].dropped = 1;
-    if (current[t] >= 0) blocks[current[t]].dropped = 1;
   endtask
 
   // ===========================================================================
@@ -924,10 +929,29 @@ module tb_dsc_tfill;
       ready_rate = 100;
       gate_rate = 0;
       run(3000);
-      if (n_installed - installed_before < 20)
+      $display("tb_dsc_tfill: %0d installs in the saturated run", n_installed - installed_before);
+      if (n_installed - installed_before < 100)
         fail($sformatf("%0d installs in the saturated run", n_installed - installed_before));
       drain();
       check_all_installed("saturated");
+
+      // The same with full decode groups that run on past a block end, so a
+      // block can start in any lane
+      installed_before = n_installed;
+      full_groups = 1;
+      commit_delay = 40;
+      // Both threads together stay below the ROB's ids, which must not alias
+      inflight_limit = 100;
+      run(3000);
+      $display("tb_dsc_tfill: %0d installs in the saturated run of full groups",
+               n_installed - installed_before);
+      if (n_installed - installed_before < 60)
+        fail($sformatf("%0d installs in the saturated run of full groups",
+                       n_installed - installed_before));
+      full_groups = 0;
+      commit_delay = 2;
+      drain();
+      check_all_installed("saturated, full groups");
       block_len_min = 1;
       malformed_rate = saved_malformed;
       flush_rate = saved_flush;
