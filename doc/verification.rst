@@ -142,7 +142,7 @@ Case   Test                                               State
 7      dsc_tc request ready with a thread at its cap      run
 8      dsc_tc hit while a decode block is outstanding;    run
        slow-decode suite
-9      dsc_rat line-boundary bundles; rate-loopN suites   run, loop16 only
+9      dsc_rat line-boundary bundles; rate-loopN suites   run, all but loop5
                                                           passing
 10     dsc_sched mixed latencies on one port              run
 11     dsc_ckpt and dsc_rob repair and walk; repair       run, suite
