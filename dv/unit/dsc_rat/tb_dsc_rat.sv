@@ -721,6 +721,11 @@ module tb_dsc_rat;
       $display("cycle %0d count %0d work %0d free %0d/%0d rob %0d", cycle, count, work[0].size(),
                free_fifo[0][0].size(), free_fifo[0][1].size(), rob[0].size());
     end
+    // Thread select is held in a repair's resolution cycle, so R1 holds no
+    // bundle of the repairing thread in repair cycle 1
+    if (count > 0 && repair_second[bundle_thread]) begin
+      count = 0;
+    end
     if (count > 0) begin
       int need[2];
       need = '{0, 0};
