@@ -4,7 +4,6 @@
 
 VARIANT ?= smt2
 VARIANTS := smt2 lite
-OTHER_VARIANT := $(filter-out $(VARIANT),$(VARIANTS))
 
 ifneq ($(words $(filter $(VARIANT),$(VARIANTS))),1)
   $(error VARIANT must be one of: $(VARIANTS))
@@ -38,7 +37,6 @@ MUTANT_TIMEOUT ?= 900
 # Paths in a file list count from its own folder (read with -F)
 RTL_DIR := rtl
 FLIST := $(RTL_DIR)/dsc_$(VARIANT).f
-OTHER_FLIST := $(RTL_DIR)/dsc_$(OTHER_VARIANT).f
 CHK_FLIST := $(RTL_DIR)/dsc_chk.f
 WAIVERS := $(RTL_DIR)/dsc_waivers.vlt $(wildcard $(RTL_DIR)/dsc_waivers_$(VARIANT).vlt)
 
@@ -50,7 +48,6 @@ RTL_FILES := $(call flist_sources,$(FLIST))
 PKG_FILES := $(filter $(RTL_DIR)/pkg/%,$(RTL_FILES))
 IF_FILES := $(filter $(RTL_DIR)/if/%,$(RTL_FILES))
 MODULES := $(call module_names,$(RTL_FILES))
-OTHER_ONLY := $(filter-out $(MODULES),$(call module_names,$(call flist_sources,$(OTHER_FLIST))))
 
 # Checkers of the modules that this build holds
 CHK_ALL := $(call flist_sources,$(CHK_FLIST))
@@ -146,8 +143,14 @@ test-harness:
 	@echo "dv/harness holds no harness.mk, so its suites cannot run"; exit 1
 endif
 
-UNIT_TESTS := $(foreach unit,$(UNIT_FOLDERS),\
-  $(if $(filter $(call unit_module,$(unit)),$(OTHER_ONLY)),,test-$(unit)))
+# The unit testbenches and the harness's own tests do not depend on the build,
+# so they run with the full build only, and the lite build runs its top level
+ifeq ($(VARIANT),smt2)
+  UNIT_TESTS := $(foreach unit,$(UNIT_FOLDERS),test-$(unit))
+else
+  UNIT_TESTS :=
+  TOP_TESTS := $(filter-out $(BUILD_FREE_TESTS),$(TOP_TESTS))
+endif
 TESTS := $(strip $(UNIT_TESTS) $(TOP_TESTS) $(EXTRA_TESTS))
 TEST_RESULTS := $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(TESTS)))
 

@@ -117,6 +117,7 @@ harness-locked-build:
 
 HARNESS_SUITES   := harness-decode harness-exec harness-float harness-uop-layout harness-spike-log harness-iss-spike
 TOP_TESTS        += $(HARNESS_SUITES)
+BUILD_FREE_TESTS += $(HARNESS_SUITES)
 
 .PHONY: $(HARNESS_SUITES) harness-test
 harness-decode: harness-locked-build

@@ -94,9 +94,12 @@ $(eval $(call top_suite,recovery-random-7,--t0 $(P)/rvc.elf --t1 $(P)/asid.elf -
 $(eval $(call top_suite,recovery-random-8,--t0 $(P)/fencefill.elf --t1 $(P)/loop16.elf --spike --seed 108 --mispredict 0.20 --stall 0.15,108))
 $(eval $(call top_suite,recovery-random-9,--t0 $(P)/longmix.elf --t1 $(P)/repairloop.elf --spike --seed 109 --mispredict 0.25 --stall 0.2,109))
 
-# long runs, both threads busy throughout
+# long runs, both threads busy throughout; the second, of over a million
+# cycles, in the full build only
 $(eval $(call top_suite,recovery-long-1,--t0 $(P)/longmix.elf --t1 $(P)/longmix.elf --spike --seed 111 --mispredict 0.06 --stall 0.1,111))
+ifeq ($(VARIANT),smt2)
 $(eval $(call top_suite,recovery-long-2,--t0 $(P)/longmix.elf --t1 $(P)/repairloop.elf --spike --seed 112 --mispredict 0.15 --stall 0.2 --branchy,112))
+endif
 
 # checkpoints exhausted: walks counted and sampled
 $(eval $(call top_suite,recovery-walk,--t0 $(P)/branchy.elf --t1 $(P)/loop9.elf --spike --seed 51 --branchy --mispredict 0.15 --repair-probe,51))
@@ -197,6 +200,7 @@ top-level-missing:
 	@echo "dsc_top is not in $(TOP_FLIST), so the top-level suites cannot run"; exit 1
 
 TOP_TESTS += harness-ports harness-neighborhood
+BUILD_FREE_TESTS += harness-ports harness-neighborhood
 ifneq ($(TOP_HAS_RTL),)
   TOP_TESTS += $(TOP_SUITES)
 else
