@@ -149,6 +149,7 @@ ifeq ($(VARIANT),smt2)
   UNIT_TESTS := $(foreach unit,$(UNIT_FOLDERS),test-$(unit))
 else
   UNIT_TESTS :=
+  EXTRA_TESTS :=
   TOP_TESTS := $(filter-out $(BUILD_FREE_TESTS),$(TOP_TESTS))
 endif
 TESTS := $(strip $(UNIT_TESTS) $(TOP_TESTS) $(EXTRA_TESTS))
