@@ -81,27 +81,32 @@ The tool flow and tool versions are described in `tools/README.rst`.
 ## Status and Results
 
 Every unit is built, each with its checker module and its own testbench, and
-the two builds lint and elaborate as a whole. The top level runs under the C++
-harness, where several suites still fail; they are listed in the known issues
-of `doc/verification.rst`, with every target not yet met. The state of each
-feature is given in section "Implementation Status" of `doc/specification.rst`.
+the two builds lint, elaborate and run under the C++ harness, with every
+committed register write checked against Spike. Mispredict recovery (one-cycle
+repair, walk and partial flush), load misses with selective replay, the
+customer's corner cases and the caps run at the top level in both builds. The
+suites that still fail, every target not yet met and every weakness found are
+listed in `dv/known_issues.txt`, which `doc/verification.rst` includes. The
+state of each feature is given in section "Implementation Status" of
+`doc/specification.rst`.
 
 The following results were measured, each by the make target named.
 
-| Result                                             | Figure                          | Measured by                      |
-|----------------------------------------------------|---------------------------------|----------------------------------|
-| Rename of one thread, rename block alone           | 6.00 uops a cycle               | `make test-dsc_rat`              |
-| Bundles of one thread from 16-uop and 9-uop lines  | 5.90 to 5.98 uops a cycle       | `make test-dsc_tsel`             |
-| Rename over both threads, trace-resident 9-uop loop | 5.78 uops a cycle (target 5.0)  | `make top-rate-loop9`            |
-| Rename over both threads, trace-resident 5-uop loop | 5.00 uops a cycle (target 5.0)  | `make top-rate-loop5`            |
-| Map reads per trace-path uop, 9-uop loop           | 0.43 (target 0.7 at most)       | `make top-rate-loop9`            |
-| qsort and sha against Spike, no mispredicts        | every commit matches            | `make top-qsort-sha-exact`       |
-| Replay models, pipeline and messages               | 617,522 and 1,830,839 states, no error | `make model`              |
-| Synthesis estimates of the units at 2.5 ns         | `syn/timing.rst`                | `make synth SYNTH_TOP=<unit>`    |
-| Layout of dsc_pm at both corners                   | routed, no DRC error, setup +438 ps, hold +1 ps | `make pnr PNR_TOP=dsc_pm` |
+| Result                                                 | Figure                                   | Measured by                        |
+|--------------------------------------------------------|------------------------------------------|------------------------------------|
+| Rename over both threads, trace-resident 9 to 24-uop loops | 5.80 to 6.00 uops a cycle (target 5.0) | `make top-rate-loop9` to `top-rate-loop24` |
+| Rename over both threads, three branches a trace, indirect jump | 5.33 and 6.00 uops a cycle        | `make top-rate-branch3`, `top-rate-indirect` |
+| Rename over both threads, 5-uop loop (one branch a cycle) | 4.998 uops a cycle (target 5.0, missed) | `make top-rate-loop5`             |
+| Map reads per trace-path uop, rate loops               | 0.27 to 0.63 (target 0.7 at most)        | `make top-rate-loop<N>`            |
+| Trace-cache hit fraction in the rate windows           | 1.000                                    | `make top-rate-loop<N>`            |
+| Comparators enabled, scheduler half full (59 of 96)    | 8.4% (target under 40%)                  | `make top-comparators`             |
+| Repair latency, single trace-exit repairs with a checkpoint | 2 to 4 cycles, mean 2.13 (target 2, missed) | `make top-repair`            |
+| Other thread's rename rate during repairs              | 133% of its rate outside them (target 90%) | `make top-repair`                |
+| Thread 1's issue rate with thread 0 demoted, and without the throttle | 2.65 and 2.59 uops a cycle | `make top-replay-throttle`      |
+| Replay models, pipeline and messages                   | 617,522 and 1,830,839 states, no error   | `make model`                       |
+| Whole engine, synthesis before layout at 2.5 ns        | 1,313,963 cells, worst slack -1,002 ps   | `make synth`                       |
+| Synthesis of the units at 2.5 ns                       | `syn/timing.rst`                         | `make synth SYNTH_TOP=<unit>`      |
+| Layout of dsc_pm at both corners                       | routed, no DRC error, setup +438 ps, hold +1 ps | `make pnr PNR_TOP=dsc_pm`   |
 
-The rename rate of the 13, 16 and 24-uop loops (4.53 to 4.96 uops a cycle),
-the repair latency and the comparator fraction with the scheduler half full
-are not yet met or not yet measured, and runs with mispredicts still fail (see
-the known issues). Timing at 2.5 ns is not yet closed before
-layout in several units, and the whole engine has not been placed and routed.
+Timing at 2.5 ns is not yet closed before layout, and the whole engine has not
+been placed and routed (see `syn/timing.rst`).
