@@ -1220,25 +1220,30 @@ The models leave out the following:
 14 Implementation Status
 ========================
 
-The state of each feature is given in the following table. A feature in design
-is built in RTL, and its details can still change.
+Every feature is built in RTL. The following table gives the top-level suites
+that run each feature in the engine's neighborhood against Spike, in both
+builds unless marked smt2. The suites that still fail are listed in the known
+issues of the Dschubba-SMT Verification Plan, section 7.
 
-==============================================  ==========================  ========================
-Feature                                         Units                       Status
-==============================================  ==========================  ========================
-Trace lookup and delivery                       dsc_tc                      in design
-Trace build and install                         dsc_tfill                   in design
-Thread select and bundle formation              dsc_tsel                    in design
-Rename and free lists                           dsc_rat, dsc_free           in design
-Checkpoint capture                              dsc_ckpt                    in design
-One-cycle repair                                dsc_rat, dsc_ckpt, dsc_rob  in design
-Walk                                            dsc_rat, dsc_ckpt, dsc_rob  in design
-Dispatch                                        dsc_disp                    in design
-Wakeup and select                               dsc_sched                   in design
-Speculative load wakeup and poison              dsc_sched, dsc_replay       in design
-Load miss and conflict cancel, replay throttle  dsc_sched, dsc_replay       in design
-Commit, traps and serializing uops              dsc_rob                     in design
-Power enables, registers and counters           dsc_pm                      in design
-smt2 build top                                  dsc_top                     in design
-lite build top                                  dsc_top                     in design              
-==============================================  ==========================  ========================
+==============================================  ==========================  ==============================================
+Feature                                         Units                       Top-level suites
+==============================================  ==========================  ==============================================
+Trace lookup and delivery                       dsc_tc                      qsort-sha-exact, rate-loopN, corner-asid
+                                                                            (smt2)
+Trace build and install                         dsc_tfill                   rate-loopN, corner-fencei-fill, trace-off
+                                                                            (smt2)
+Thread select and bundle formation              dsc_tsel                    rate-loopN (smt2), caps, slow-decode (smt2)
+Rename and free lists                           dsc_rat, dsc_free           every suite
+Checkpoint capture                              dsc_ckpt                    qsort-sha, branchy, recovery-random-N
+One-cycle repair                                dsc_rat, dsc_ckpt, dsc_rob  repair (smt2), corner-first-exit (smt2),
+                                                                            recovery-random-N
+Walk                                            dsc_rat, dsc_ckpt, dsc_rob  recovery-walk, corner-simultaneous-walk
+Dispatch                                        dsc_disp                    every suite
+Wakeup and select                               dsc_sched                   every suite, comparators
+Speculative load wakeup and poison              dsc_sched, dsc_replay       replay-shadow, replay-chase
+Load miss and conflict cancel, replay throttle  dsc_sched, dsc_replay       lsq-customer, replay-random-N,
+                                                                            replay-throttle, replay-branch (smt2)
+Commit, traps and serializing uops              dsc_rob                     trap-fencei, corner-trap-mid-trace (smt2)
+Power enables, registers and counters           dsc_pm                      reset-preset, comparators, rate-loopN (smt2)
+Resets in mid-traffic                           dsc_top                     reset-rst, reset-preset
+==============================================  ==========================  ==============================================

@@ -91,45 +91,6 @@ The top-level suites run ``obj_<variant>/Vdsc_top`` with the programs of
 ``dv/tests/cases/``. They are listed in ``dv/tests/suites/suites.mk`` and are
 described in the following table.
 
-Suite              What it checks
-=================  =========================================================
-qsort-sha-exact    qsort and sha against Spike with no mispredicts
-qsort-sha          The customer's command line, both threads against Spike
-trap-fencei        Traps with ecall and illegal instructions, a trap in the
-                   middle of a straight run, fence.i with modified code
-rvc-fp             Compressed code and FP kernels in several rounding modes
-branchy            Data-dependent branches and indirect jumps, checkpoint
-                   exhaustion
-random-0 to -15    Random harness timing and stalls, wrong-path rates of 0,
-                   0.02, 0.06 and 0.15, random initial state
-reset-rst          rst_n alone in mid-traffic, an access in the first cycle
-reset-preset       presetn alone in mid-traffic, an access in the first cycle
-caps               A thread held at a small cap while the other runs
-comparators        Comparators enabled under 40% with at least 48 scheduler
-                   entries held on average, divide chains behind a 24-cycle
-                   divider in both threads
-decode-only        The decode path alone
-trace-off          Trace path disabled by register
-slow-decode        Hits alternating with misses behind a slow decoder
-rate-loopN         Rename rate and map reads on trace-resident loops, no
-                   decode group taken in the window
-rate-branch3       As rate-loopN, three conditional branches in each trace
-rate-indirect      As rate-loopN, each trace ending in an indirect jump
-repair             Repair latency per event with the other thread running
-lsq-customer       The customer's command line, load misses at 0.10
-lsq-exact          The same without wrong paths
-replay-random-N    Six fixed seeds with load misses from 0.05 to 0.3, bank
-                   conflicts and wrong-path rates of 0 to 0.15
-replay-chase       Pointer chasing in both threads with misses, over at
-                   least 100,000 cycles
-replay-shadow      Memory uops dispatched in a missed load's shadow, and
-                   multiply and FPU results reserved past its cancel
-replay-throttle    One thread missing and one not, with a low replay
-                   threshold and with demotion off
-replay-branch      A replayed trace branch that mispredicts, resolved at
-                   the minimum latency (smt2 only)
-=================  =========================================================
-=======
 ========================  =========================================================
 Suite                     What it checks
 ========================  =========================================================
@@ -148,7 +109,8 @@ caps                      A thread held at a small cap while the other runs
 decode-only               The decode path alone
 trace-off                 Trace path disabled by register
 slow-decode               Hits alternating with misses behind a slow decoder
-rate-loopN                Rename rate and map reads on trace-resident loops
+rate-loopN                Rename rate and map reads on trace-resident loops, no
+                          decode group taken in the window
 repair                    Repair latency per event with the other thread running,
                           at most 2 cycles over at least 100 sampled trace-exit
                           repairs, and at least 90% of the other thread's rate
@@ -171,6 +133,24 @@ corner-fencei-fill        fence.i committing while a hit is in F2 and a retired
 corner-asid               Two address-space contexts at the same PCs with
                           sfence.vma between them, resolutions of both threads
                           in one cycle
+comparators               Comparators enabled under 40% with at least 48 scheduler
+                          entries held on average, divide chains behind a 24-cycle
+                          divider in both threads
+rate-branch3              As rate-loopN, three conditional branches in each trace
+rate-indirect             As rate-loopN, each trace ending in an indirect jump
+far-jump                  A call, a jump ahead and a jump back of 960 KiB
+lsq-customer              The customer's command line, load misses at 0.10
+lsq-exact                 The same without wrong paths
+replay-random-1 to -6     Six fixed seeds with load misses from 0.05 to 0.3, bank
+                          conflicts and wrong-path rates of 0 to 0.15
+replay-chase              Pointer chasing in both threads with misses, over at
+                          least 100,000 cycles
+replay-shadow             Memory uops dispatched in a missed load's shadow, and
+                          multiply and FPU results reserved past its cancel
+replay-throttle           One thread missing and one not, with a low replay
+                          threshold and with demotion off
+replay-branch             A replayed trace branch that mispredicts, resolved at
+                          the minimum latency (smt2 only)
 ========================  =========================================================
 
 Every run ends with one block of figures. The counters are read over APB, over
