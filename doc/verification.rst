@@ -158,8 +158,9 @@ recovery-random-1 to -9   Random harness timing with stalls, wrong-path rates
                           state
 recovery-long-1, -2       Long programs on both threads (longmix runs about
                           350,000 instructions), for more than 200,000 cycles
-recovery-walk             Checkpoint exhaustion, walks counted and sampled, the
-                          walk rate
+recovery-walk             Checkpoint exhaustion with resolutions held, walks
+                          counted (none fails) and sampled, the walk rate and
+                          each sample's walk cycles against the specification
 corner-first-exit         An exit at a trace's first branch while later uops of
                           the trace are not yet dispatched
 corner-simultaneous-walk  Mispredicts of both threads in one cycle, one of them
@@ -217,8 +218,23 @@ repairs, walks, and repairs of resolutions of both threads in one cycle. The
 latency of a walk is taken as its walk cycles plus one. The other thread's
 rate in a window from the resolution to the cycle before the bundle, rounded up
 to the two-cycle grid of the reads, is compared with its rate outside the
-windows while both threads run. The walk rate is the number of the thread's
-uops up to the branch divided by the walk cycles.
+windows while both threads run.
+
+Checkpoint exhaustion is driven by ``--branchy``. Every conditional branch
+resolves 20 to 150 cycles after its earliest cycle, and one thread at a time
+has all its resolutions held. The hold ends when a mispredict of a branch
+renamed without a checkpoint is due, which is then presented, or after 1,500
+cycles. The thread's other resolutions wait until the walk is over, so that no
+older branch cancels it, and the other thread's resolutions are not held. The
+threads take turns, with 200 cycles between holds.
+
+A walk of n entries counts at least 2 + ceil(n/6) walk cycles, because cycle 1
+and the cycle after the start carry no map write. For every sampled walk the
+harness takes n as the thread's uops from the oldest uncommitted one up to the
+branch, which leaves out dead columns, and a sample with fewer walk cycles
+than this bound fails the run. The walk rate is the sum of n over the samples
+divided by their walk cycles less two per walk, and is printed beside the
+specification's 6 uops a cycle.
 
 The corner-case suites name their events with ``--expect-corner``. Each event
 is counted as the following table shows, and a suite fails when its count is

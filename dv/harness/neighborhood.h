@@ -386,6 +386,7 @@ class Neighborhood {
   std::unique_ptr<Recovery> recovery_;
   void recovery_drive();
   bool recovery_hold(unsigned thread, const ExecPtr &exec);
+  bool branchy_frozen(const ExecPtr &exec) const;
   void recovery_presented(const PinsIn &in, const bool *mispredicts);
   void recovery_before_flush(const PinsOut &out);
   void recovery_commit(ThreadState &t, const DynPtr &uop);

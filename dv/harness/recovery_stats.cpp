@@ -26,6 +26,14 @@ constexpr uint64_t InstallWindow = 64;
 // a resolution held for pairing is presented alone after this many cycles
 constexpr uint64_t PairHold = 40;
 
+// Under --branchy one thread at a time has every resolution held until a
+// mispredict renamed without a checkpoint is due, or the limit passes. Its
+// older resolutions wait until the walk is over, so that no older branch
+// cancels it.
+constexpr uint64_t FreezeLimit = 1500;
+constexpr uint64_t FreezeOpen = 200;
+constexpr uint64_t WalkMargin = 8;
+
 constexpr unsigned ProbeCounters[4] = {DSC_CNT_REPAIRS, DSC_CNT_REPAIR_CYCLES, DSC_CNT_WALKS, DSC_CNT_WALK_CYCLES};
 
 bool memory_uop(Fu fu) { return fu == Fu::Load || fu == Fu::Store || fu == Fu::Amo; }
@@ -80,8 +88,33 @@ bool mispredict_pending(const Queue &queue, Mispredicts mispredicts) {
 // cycle A returns the events of cycles up to A-2.
 void Neighborhood::recovery_drive() {
   Recovery &r = *recovery_;
+  if (options_.branchy && rst_n_ && !stop_) {
+    switch (r.hold) {
+      case Recovery::Hold::Open:
+        if (cycle_ >= r.hold_change + FreezeOpen) {
+          r.hold = Recovery::Hold::Frozen;
+          r.held_thread ^= 1;
+          r.hold_change = cycle_;
+          r.holds++;
+        }
+        break;
+      case Recovery::Hold::Frozen:
+        if (cycle_ >= r.hold_change + FreezeLimit) {
+          r.hold = Recovery::Hold::Open;
+          r.hold_change = cycle_;
+          r.holds_timed_out++;
+        }
+        break;
+      case Recovery::Hold::Walking:
+        if (cycle_ > r.walk_end[r.held_thread] + WalkMargin) {
+          r.hold = Recovery::Hold::Open;
+          r.hold_change = cycle_;
+        }
+        break;
+    }
+  }
   if (!options_.repair_probe || !rst_n_ || stop_ || !front_end_enabled_ || repairs_closed_) return;
-  auto mispredicts = [this](const ExecPtr &e) { return resolution_mispredicts(e); };
+  auto mispredicts = [this](const ExecPtr &e) { return resolution_mispredicts(e) && !branchy_frozen(e); };
   auto push = [this](ApbOp &op, uint32_t address) {
     op = ApbOp{};
     op.address = address;
@@ -189,6 +222,20 @@ void Neighborhood::recovery_drive() {
           r.walk[walk_cycles + 1]++;
           r.walk_uops_total += r.walk_uops[k];
           r.walk_cycles_total += walk_cycles;
+
+          // Cycles 1 and s+1 carry no map write, so a walk of n entries counts at
+          // least 2 + ceil(n / 6) cycles. The harness's n leaves out dead columns.
+          uint64_t least = 2 + (r.walk_uops[k] + 5) / 6;
+          if (walk_cycles < least) {
+            r.walk_short++;
+            fail(k, "walk of %" PRIu64 " uops resolved in cycle %" PRIu64 " counted %u walk cycles, at least %" PRIu64
+                    " expected",
+                 r.walk_uops[k], r.resolution, walk_cycles, least);
+          }
+          if (options_.log_front_end) {
+            std::printf("%8" PRIu64 " t%u walk of %" PRIu64 " uops, %u walk cycles\n", r.resolution, k,
+                        r.walk_uops[k], walk_cycles);
+          }
           continue;
         }
         bool target = r.trace[k] && r.request_taken[k] && r.hit[k];
@@ -225,9 +272,22 @@ void Neighborhood::recovery_drive() {
   }
 }
 
+// Resolution of the held thread kept back under --branchy
+bool Neighborhood::branchy_frozen(const ExecPtr &e) const {
+  const Recovery &r = *recovery_;
+  if (!options_.branchy || e->issue.thread != r.held_thread) return false;
+  switch (r.hold) {
+    case Recovery::Hold::Open: return false;
+    case Recovery::Hold::Frozen: return e->issue.ckpt.valid || !resolution_mispredicts(e);
+    case Recovery::Hold::Walking: return true;
+  }
+  return false;
+}
+
 // Decides whether a due resolution waits for the probe or for its pair
 bool Neighborhood::recovery_hold(unsigned thread, const ExecPtr &e) {
   Recovery &r = *recovery_;
+  if (branchy_frozen(e)) return true;
   bool mispredict = resolution_mispredicts(e);
   auto mispredicts = [this](const ExecPtr &x) { return resolution_mispredicts(x); };
   unsigned other = thread ^ 1;
@@ -297,7 +357,13 @@ void Neighborhood::recovery_presented(const PinsIn &in, const bool *mispredicts)
     if (!found) older = 0;
     if (!in.res[k].ckpt.valid && found) {
       r.walk_start[k] = cycle_;
-      r.walk_end[k] = cycle_ + 1 + (older + 5) / 6;
+      r.walk_end[k] = cycle_ + 2 + (older + 5) / 6;
+    }
+    if (options_.branchy && r.hold == Recovery::Hold::Frozen && k == r.held_thread && !in.res[k].ckpt.valid) {
+      r.hold = Recovery::Hold::Walking;
+      r.walk_start[k] = cycle_;
+      r.walk_end[k] = cycle_ + 2 + (older + 5) / 6;
+      r.walk_triggers++;
     }
 
     // an exit at the trace's first branch with later uops of the trace not yet dispatched
@@ -556,10 +622,18 @@ void Neighborhood::recovery_report() {
 
   // walks
   uint64_t walks = sum(DSC_CNT_WALKS);
-  double walk_rate = r.walk_cycles_total ? static_cast<double>(r.walk_uops_total) / r.walk_cycles_total : 0.0;
+  uint64_t sampled = total(r.walk);
+  uint64_t write_cycles = r.walk_cycles_total - std::min(r.walk_cycles_total, 2 * sampled);
+  double walk_rate = write_cycles ? static_cast<double>(r.walk_uops_total) / write_cycles : 0.0;
   std::printf("  %-34s %10" PRIu64 " counted, %" PRIu64 " sampled (%" PRIu64 " uops in %" PRIu64 " walk cycles)\n",
-              "walks", walks, total(r.walk), r.walk_uops_total, r.walk_cycles_total);
-  std::printf("  %-34s %10.3f   uops of the thread up to the branch per walk cycle\n", "walk rate", walk_rate);
+              "walks", walks, sampled, r.walk_uops_total, r.walk_cycles_total);
+  std::printf("  %-34s %10.3f   uops a cycle over %" PRIu64 " map-write cycles, specification 6\n", "walk rate",
+              walk_rate, write_cycles);
+  if (options_.branchy) {
+    std::printf("  %-34s %10" PRIu64 " (%" PRIu64 " ended by a mispredict without a checkpoint, %" PRIu64
+                " timed out)\n",
+                "resolution holds", r.holds, r.walk_triggers, r.holds_timed_out);
+  }
 
   // corner cases
   struct Corner {
@@ -613,6 +687,14 @@ void Neighborhood::recovery_report() {
       c.failed = true;
       fail(NoCheck, "no walk counted, so the checkpoints never ran out");
     }
+  }
+  if (options_.branchy && options_.repair_probe) {
+    Check &c = check("walk rate");
+    if (sampled == 0) {
+      c.failed = true;
+      fail(NoCheck, "no walk sampled, so the walk rate is not measured");
+    }
+    if (r.walk_short) c.failed = true;
   }
   for (const std::string &name : options_.expect_corners) {
     Check &c = check("corner " + name);

@@ -59,6 +59,16 @@ struct Neighborhood::Recovery {
   std::array<uint64_t, NumThreads> walk_start{};
   std::array<uint64_t, NumThreads> walk_end{};
 
+  // checkpoint exhaustion under --branchy, one thread held at a time
+  enum class Hold { Open, Frozen, Walking };
+  Hold hold = Hold::Open;
+  unsigned held_thread = 0;
+  uint64_t hold_change = 0;
+  uint64_t holds = 0;
+  uint64_t holds_timed_out = 0;
+  uint64_t walk_triggers = 0;
+  uint64_t walk_short = 0;
+
   // corner cases
   uint64_t first_exit = 0;
   uint64_t first_exit_in_rename = 0;
