@@ -295,6 +295,10 @@ bool Neighborhood::recovery_hold(unsigned thread, const ExecPtr &e) {
   if (options_.repair_probe) {
     switch (r.phase) {
       case Recovery::Phase::Idle:
+        // a walk of a held thread waits for its sample
+        if (mispredict && options_.branchy && r.hold == Recovery::Hold::Frozen && thread == r.held_thread) {
+          return true;
+        }
         if (mispredict && cycle_ < r.last_mispredict[thread] + ProbeGap) return false;
         break;
       case Recovery::Phase::Before:
