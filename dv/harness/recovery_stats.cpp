@@ -359,6 +359,20 @@ void Neighborhood::recovery_presented(const PinsIn &in, const bool *mispredicts)
       }
     }
     if (!found) older = 0;
+
+    // a branch squashed by the flush of this cycle, which the engine ignores
+    if (found && r.previous_branch[k] && cycle_ == r.previous_cycle[k] + 1) {
+      for (const DynPtr &u : t.flight) {
+        if (u == branch) break;
+        if (u == r.previous_branch[k]) {
+          r.younger_in_cycle1++;
+          break;
+        }
+      }
+    }
+    r.previous_branch[k] = branch;
+    r.previous_cycle[k] = cycle_;
+    r.foreseen_walks += !in.res[k].ckpt.valid;
     if (!in.res[k].ckpt.valid && found) {
       r.walk_start[k] = cycle_;
       r.walk_end[k] = cycle_ + 2 + (older + 5) / 6;
@@ -633,6 +647,8 @@ void Neighborhood::recovery_report() {
               "walks", walks, sampled, r.walk_uops_total, r.walk_cycles_total);
   std::printf("  %-34s %10.3f   uops a cycle over %" PRIu64 " map-write cycles, specification 6\n", "walk rate",
               walk_rate, write_cycles);
+  std::printf("  %-34s %10" PRIu64 " without a checkpoint, %" PRIu64 " of a younger branch in cycle 1 of a recovery\n",
+              "mispredicts presented", r.foreseen_walks, r.younger_in_cycle1);
   if (options_.branchy) {
     std::printf("  %-34s %10" PRIu64 " (%" PRIu64 " ended by a mispredict without a checkpoint, %" PRIu64
                 " timed out)\n",

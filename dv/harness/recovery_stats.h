@@ -69,6 +69,12 @@ struct Neighborhood::Recovery {
   uint64_t walk_triggers = 0;
   uint64_t walk_short = 0;
 
+  // mispredicts without a checkpoint, and younger ones in cycle 1 of a recovery
+  uint64_t foreseen_walks = 0;
+  uint64_t younger_in_cycle1 = 0;
+  std::array<DynPtr, NumThreads> previous_branch{};
+  std::array<uint64_t, NumThreads> previous_cycle{};
+
   // corner cases
   uint64_t first_exit = 0;
   uint64_t first_exit_in_rename = 0;
