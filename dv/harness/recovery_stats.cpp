@@ -370,8 +370,17 @@ void Neighborhood::recovery_presented(const PinsIn &in, const bool *mispredicts)
         }
       }
     }
+    if (found && r.previous_walk[k] && cycle_ == r.previous_cycle[k] + 1) {
+      bool younger_seen = false;
+      for (const DynPtr &u : t.flight) {
+        if (u == branch) break;
+        younger_seen |= u == r.previous_branch[k];
+      }
+      r.older_in_walk_cycle1 += !younger_seen;
+    }
     r.previous_branch[k] = branch;
     r.previous_cycle[k] = cycle_;
+    r.previous_walk[k] = !in.res[k].ckpt.valid;
     r.foreseen_walks += !in.res[k].ckpt.valid;
     if (!in.res[k].ckpt.valid && found) {
       r.walk_start[k] = cycle_;
@@ -647,8 +656,9 @@ void Neighborhood::recovery_report() {
               "walks", walks, sampled, r.walk_uops_total, r.walk_cycles_total);
   std::printf("  %-34s %10.3f   uops a cycle over %" PRIu64 " map-write cycles, specification 6\n", "walk rate",
               walk_rate, write_cycles);
-  std::printf("  %-34s %10" PRIu64 " without a checkpoint, %" PRIu64 " of a younger branch in cycle 1 of a recovery\n",
-              "mispredicts presented", r.foreseen_walks, r.younger_in_cycle1);
+  std::printf("  %-34s %10" PRIu64 " without a checkpoint, %" PRIu64 " of a younger branch in cycle 1 of a recovery,"
+              " %" PRIu64 " of an older branch in cycle 1 of a walk\n",
+              "mispredicts presented", r.foreseen_walks, r.younger_in_cycle1, r.older_in_walk_cycle1);
   if (options_.branchy) {
     std::printf("  %-34s %10" PRIu64 " (%" PRIu64 " ended by a mispredict without a checkpoint, %" PRIu64
                 " timed out)\n",

@@ -72,6 +72,8 @@ struct Neighborhood::Recovery {
   // mispredicts without a checkpoint, and younger ones in cycle 1 of a recovery
   uint64_t foreseen_walks = 0;
   uint64_t younger_in_cycle1 = 0;
+  uint64_t older_in_walk_cycle1 = 0;
+  std::array<bool, NumThreads> previous_walk{};
   std::array<DynPtr, NumThreads> previous_branch{};
   std::array<uint64_t, NumThreads> previous_cycle{};
 
