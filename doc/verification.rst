@@ -240,9 +240,9 @@ stopped on a design fault listed in the known issues.
 
 A walk that an older mispredict of its thread cancels in cycle 1 counts one
 walk cycle. Without held resolutions, resolutions fall due out of age order,
-so most walks end this way, which is why top-corner-simultaneous-walk and
-top-recovery-long-2 counted about one walk cycle a walk before the hold was
-added. The harness prints the mispredicts presented without a checkpoint and
+so many walks end this way. Before the hold was added,
+top-corner-simultaneous-walk counted 96 walks in 96 walk cycles for this
+reason. The harness prints the mispredicts presented without a checkpoint and
 the older ones presented in cycle 1 of a walk.
 
 The corner-case suites name their events with ``--expect-corner``. Each event
