@@ -356,7 +356,7 @@ void Neighborhood::observe_front_end(const PinsIn &in, const PinsOut &out) {
     }
   }
 
-  if (trace_ports_ && options_.trace_off) {
+  if (trace_ports_ && options_.trace_off && trace_disabled_) {
     for (unsigned k = 0; k < NumThreads; k++) {
       if (out.treq_ready[k]) fail(k, "treq_ready high while the trace path is disabled");
     }

@@ -34,6 +34,7 @@ const char *usage_text() {
          "  --decode-only        never request traces, deliver every block by the decode port\n"
          "  --trace-off          clear the trace-path enable, so every request must miss\n"
          "  --branchy            hold resolutions back, so that checkpoints run out\n"
+         "  --expect-walks       fail when no walk was counted\n"
          "  --max-cycles N       end the run as a failure after N cycles\n"
          "  --watchdog N         cycles without a commit that count as a hang (default 20000)\n"
          "  --reset-at N         assert rst_n alone at cycle N, in mid-traffic\n"
@@ -114,6 +115,7 @@ bool parse_options(int argc, char **argv, Options &o, std::string &message) {
       else if (a == "--decode-only") o.decode_only = true;
       else if (a == "--trace-off") o.trace_off = true;
       else if (a == "--branchy") o.branchy = true;
+      else if (a == "--expect-walks") o.expect_walks = true;
       else if (a == "--max-cycles") o.max_cycles = std::stoull(value("--max-cycles"));
       else if (a == "--watchdog") o.watchdog = std::stoull(value("--watchdog"));
       else if (a == "--reset-at") o.reset_at = std::stoull(value("--reset-at"));
@@ -582,6 +584,7 @@ int Neighborhood::run() {
   if (options_.decode_only || options_.trace_off) {
     uint32_t value = DSC_CTRL_RESET & ~DSC_CTRL_TRACE_EN;
     apb_write(DSC_REG_CTRL, value);
+    trace_disabled_ = true;
     if (apb_read(DSC_REG_CTRL) != value) {
       regs.failed = true;
       fail(-1, "RegCtrl does not keep a written %08x", value);

@@ -44,6 +44,7 @@ struct Options {
   double stall = 0.0;
   bool decode_only = false;
   bool branchy = false;
+  bool expect_walks = false;
   bool trace_off = false;
   bool quiet = false;
   bool log_front_end = false;
@@ -406,6 +407,8 @@ class Neighborhood {
   std::mt19937_64 random_;
   bool trace_ports_ = false;
   bool use_traces_ = false;
+  // Set once the write that disables the trace path has landed
+  bool trace_disabled_ = false;
 
   uint64_t cycle_ = 0;
   bool rst_n_ = false;

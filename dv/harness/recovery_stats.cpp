@@ -711,7 +711,7 @@ void Neighborhood::recovery_report() {
            100.0 * kept, r.windows, 100.0 * options_.expect_other_rate);
     }
   }
-  if (options_.branchy) {
+  if (options_.expect_walks) {
     Check &c = check("walks under --branchy");
     if (walks == 0) {
       c.failed = true;

@@ -84,7 +84,12 @@ void EngineDouble::capture(unsigned t, const Entry &e) {
     s.capture.clear();
     return;
   }
-  if (e.block_start) s.capture.clear();
+  // A block cut by a flush or an invalidate is dropped
+  if (e.block_start) {
+    s.capture.clear();
+  } else if (s.capture.empty()) {
+    return;
+  }
   s.capture.push_back(e.issue.uop);
   if (!e.block_end) return;
   std::vector<Uop> uops;
