@@ -277,24 +277,25 @@ Case   Test                                               State
 2      dsc_sched multiply killed at t+6; sched_tb         run
        cancel_reserved; replay pipeline model;
        replay-shadow suite
-3      replay-branch suite                                run, failing
+3      replay-branch suite                                run
 4      dsc_sched and sched_tb pointer chasing; replay     run
        models; replay-chase suite
 5      dsc_ckpt out-of-order exits, free count check      run
-6      reset-rst and reset-preset suites                  run, failing
+6      reset-rst and reset-preset suites                  run
 7      dsc_tc request ready with a thread at its cap      run
 8      dsc_tc hit while a decode block is outstanding;    run
        slow-decode suite
 9      dsc_rat line-boundary bundles; rate-loopN suites   run, all but loop5
                                                           passing
 10     dsc_sched mixed latencies on one port              run
-11     dsc_ckpt and dsc_rob repair and walk; repair       run, repair
-       suite; corner-simultaneous-walk                    suite failing
+11     dsc_ckpt and dsc_rob repair and walk; repair       run, repair and
+       suite; corner-simultaneous-walk                    walk suites
+                                                          failing
 12     dsc_rob full ROB with partial rows                 run
 13     dsc_tc tag compare with context; corner-asid       run
        suite, two contexts and sfence.vma
-14     dsc_tsel tight resources; caps suite               run, suite
-                                                          failing
+14     dsc_tsel tight resources and minimum caps; caps    run
+       suite
 15     dsc_sched fill seven cycles after select;          run
        sched_tb late_wake_seven; port assertion; models
 16     Port assertion of the four-cycle minimum; replay   run
