@@ -35,9 +35,7 @@ No.   Failing case                                  Severity  Fix or reason for 
 3     A branch in a load's shadow resolves on       High      A resolution carries the branch's poison and  Both replay protocol models fail without the
       stale data. The engine repairs to a wrong               is dropped when it meets a cancel, and it     fix. Top-level replay-branch suite (smt2),
       path, or frees a checkpoint that a later                comes no earlier than four cycles after       which counts replayed trace branches that
-      true mispredict needs.                                  select.                                       mispredict, with the Spike comparison. It
-                                                                                                            stops on the repair fault listed in the
-                                                                                                            known issues.
+      true mispredict needs.                                  select.                                       mispredict, with the Spike comparison.
 4     A load selected in another load's shadow is   High      The bit of a load that is cancelled or        Both replay protocol models fail without the
       dropped by the cancel and never gets an                 squashed is freed in that cycle, and the LSQ  fix. Top-level replay-chase suite, pointer
       outcome, so its poison bit is never freed.              gives such a load no outcome and no           chasing with misses over more than 100,000
@@ -86,7 +84,7 @@ No.   Failing case                                  Severity  Fix or reason for 
                                                                                                             (failing). Top-level
                                                                                                             corner-simultaneous-walk suite: resolutions
                                                                                                             of both threads in one cycle, one thread
-                                                                                                            mid-walk.
+                                                                                                            mid-walk (failing, see the known issues).
 12    With ROB rows of 8 freed only at their last   Medium    56 rows of 4, so head and tail rows strand    ROB unit test (dv/unit/dsc_rob): full ROB
       commit, two threads with head rows of 7                 at most 12 entries, plus up to 3 in the cut   with partial rows, and random traffic with
       committed uops behind a miss and tail rows              row of each partial flush until the head      walks, caps and cut rows.
