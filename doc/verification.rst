@@ -40,7 +40,8 @@ The load replay protocol is also model-checked by two Murphi models
 =============
 
 The unit tests are listed in the following table. Each is run by
-``make test-<name>``.
+``make test-<name>``. No unit testbench depends on the build, so ``make test``
+runs them with ``VARIANT=smt2`` only.
 
 ===============  ===========================================================
 Test             What it checks
