@@ -472,6 +472,11 @@ bundle beside a tail row with one free slot needs two more rows, so these
 floors let a drained thread always take its next bundle (Dschubba-SMT
 Interface Specification, section 4.2).
 
+A flush of a thread closes its tail row at the next clock edge (section 8.1),
+while the bundle selected in the flush cycle reaches D after it. The free slots
+of that tail row are therefore not counted for a thread whose flush is shown in
+the select cycle, and the bundle is covered by new rows alone.
+
 ========
 6 Rename
 ========

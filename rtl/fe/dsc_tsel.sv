@@ -125,6 +125,7 @@ module dsc_tsel
       .cand_lanes   (cand_lanes),
       .select_valid (select_valid),
       .select_thread(pick),
+      .tail_drop    (flush_if.valid),
       .avail_if     (avail_if),
       .ctrl_if      (ctrl_if),
       .fits         (fits),

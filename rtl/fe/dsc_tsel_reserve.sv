@@ -17,6 +17,9 @@ module dsc_tsel_reserve
     input logic    select_valid,
     input thread_t select_thread,
 
+    // Threads whose open tail row dispatch closes this cycle
+    input logic [NumThreads-1:0] tail_drop,
+
     dsc_avail_if.tsel avail_if,
     dsc_ctrl_if.unit  ctrl_if,
 
@@ -276,7 +279,12 @@ module dsc_tsel_reserve
 
     for (genvar k = 0; k < BundleWidth; k++) begin : g_size
       amount_t uops;
-      amount_t rows_own;
+      amount_t rows_own_open;
+      amount_t rows_own_cut;
+      logic    cap_ok_open;
+      logic    cap_ok_cut;
+      logic    free_ok_open;
+      logic    free_ok_cut;
       logic    rob_ok;
       logic    sched_ok;
       logic [Needs-1:0] room;
@@ -284,9 +292,17 @@ module dsc_tsel_reserve
       // A bundle of k+1 lanes holds k+1 uops, so ROB rows and scheduler entries
       // do not wait for the window
       assign uops = fly_uops[t] + amount_t'(k + 1);
-      assign rows_own = rows_for(uops, avail_if.tail_slots[t]);
-      assign rob_ok = (amount_t'(avail_if.rows_used[t]) + rows_own <= rob_cap)
-          && (rows_own + rows_other <= amount_t'(avail_if.rows_free));
+      assign rows_own_open = rows_for(uops, avail_if.tail_slots[t]);
+      assign rows_own_cut = rows_for(uops, '0);
+
+      // A flush in the select cycle closes the thread's tail row before the
+      // bundle reaches D, so its free columns are not counted. The flush only
+      // picks between compares that are already settled.
+      assign cap_ok_open = amount_t'(avail_if.rows_used[t]) + rows_own_open <= rob_cap;
+      assign cap_ok_cut = amount_t'(avail_if.rows_used[t]) + rows_own_cut <= rob_cap;
+      assign free_ok_open = rows_own_open + rows_other <= amount_t'(avail_if.rows_free);
+      assign free_ok_cut = rows_own_cut + rows_other <= amount_t'(avail_if.rows_free);
+      assign rob_ok = tail_drop[t] ? (cap_ok_cut && free_ok_cut) : (cap_ok_open && free_ok_open);
       assign sched_ok = (amount_t'(avail_if.sched_used[t]) + uops <= sched_cap);
       for (genvar n = 0; n < Needs; n++) begin : g_room
         assign room[n] = fits_therm(count[k][n], below[n], budget[n][9]);

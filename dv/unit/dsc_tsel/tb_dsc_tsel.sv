@@ -122,6 +122,7 @@ module tb_dsc_tsel;
   int n_short;
   int n_bundles, n_uops, n_cross, n_livein_stop, n_prio, n_bypass, n_decode;
   int n_flush_pick;
+  int n_tail_cut;
   int n_uops_thread[NumThreads];
 
   function automatic bundle_lane_t trace_lane(item_t it, int s);
@@ -208,7 +209,7 @@ module tb_dsc_tsel;
   function automatic bit fits(int t, need_t n);
     int o = 1 - t;
     need_t own, other;
-    int r1_int, r1_fp, rows_own, rows_other, f0, f1;
+    int r1_int, r1_fp, rows_own, rows_other, rows_open, tail_own, f0, f1;
     own = '{default: 0};
     other = '{default: 0};
     r1_int = 0;
@@ -239,10 +240,17 @@ module tb_dsc_tsel;
     end
     if (r1_int + n.int_dsts > int'(avail_if.int_free[t])) return 0;
     if (r1_fp + n.fp_dsts > int'(avail_if.fp_free[t])) return 0;
-    rows_own = rows_for(own.uops + n.uops, int'(avail_if.tail_slots[t]));
+    // Dispatch closes a thread's tail row at its flush, so a bundle picked in
+    // the flush cycle starts a new row
+    tail_own = flush_if.valid[t] ? 0 : int'(avail_if.tail_slots[t]);
+    rows_own = rows_for(own.uops + n.uops, tail_own);
     rows_other = rows_for(other.uops, int'(avail_if.tail_slots[o]));
+    rows_open = rows_for(own.uops + n.uops, int'(avail_if.tail_slots[t]));
     if (int'(avail_if.rows_used[t]) + rows_own > cap_floor(int'(ctrl_if.rob_cap[t]), 3)) return 0;
-    if (rows_own + rows_other > int'(avail_if.rows_free)) return 0;
+    if (rows_own + rows_other > int'(avail_if.rows_free)) begin
+      if (rows_open + rows_other <= int'(avail_if.rows_free)) n_tail_cut++;
+      return 0;
+    end
     if (int'(avail_if.sched_used[t]) + own.uops + n.uops >
         cap_floor(int'(ctrl_if.sched_cap[t]), BundleWidth)) return 0;
     f0 = int'(avail_if.bank_free[0][t]);
@@ -794,6 +802,28 @@ module tb_dsc_tsel;
     drain();
   endtask
 
+  // A repairing thread with one free row beside a three-slot tail row is
+  // refused a bundle of five or six uops in the cycle of its partial flush
+  task automatic case_flush_tail();
+    int cuts;
+    trace_mode = 2'b01;
+    decode_mode = 2'b00;
+    line_len_min = 16;
+    line_len_max = 16;
+    live_max = 1;
+    request_rate = 100;
+    resolve_rate = 30;
+    set_avail(1);
+    avail_if.rows_free = 6'd1;
+    avail_if.tail_slots[0] = 3'd3;
+    cuts = n_tail_cut;
+    run(3000);
+    resolve_rate = 0;
+    if (n_tail_cut == cuts) fail("no bundle met a tail row closed by its partial flush");
+    set_avail(1);
+    drain();
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -823,6 +853,7 @@ module tb_dsc_tsel;
     case_live_ins();
     case_repair_priority();
     case_minimum_caps();
+    case_flush_tail();
 
     // Random mixes
     for (int phase = 0; phase < 8; phase++) begin
@@ -877,9 +908,9 @@ module tb_dsc_tsel;
     resolve_rate = 0;
     drain();
 
-    $display("tb_dsc_tsel: %0d bundles, %0d uops (%0d/%0d), %0d across lines, %0d live-in stops, %0d priority, %0d bypass, %0d decode",
+    $display("tb_dsc_tsel: %0d bundles, %0d uops (%0d/%0d), %0d across lines, %0d live-in stops, %0d priority, %0d bypass, %0d decode, %0d closed tails",
              n_bundles, n_uops, n_uops_thread[0], n_uops_thread[1], n_cross, n_livein_stop, n_prio,
-             n_bypass, n_decode);
+             n_bypass, n_decode, n_tail_cut);
     if (errors == 0) begin
       $display("PASS tb_dsc_tsel");
       $finish;
