@@ -356,3 +356,34 @@ missed target and every feature not yet built.
 
 .. include:: ../dv/known_issues.txt
    :literal:
+
+=========================
+8 Continuous Integration
+=========================
+
+``.ci/run`` installs what the tests use, then runs lint, elab and test of both
+builds and the mutants. The time of each step was measured by one run of
+``.ci/run`` on a clean clone on an 8-core machine, while other builds ran beside
+it, as the following table shows. That run took the unit testbenches and the
+harness's own tests in both builds, which ``make test`` now runs with the full
+build only, and it was stopped in the lite build's tests, so the last two
+steps were not measured there.
+
+===========  ==========  ====================================================
+Step         Time (s)    Note
+===========  ==========  ====================================================
+install              26  Packages and the simulator's venv
+lint-smt2            43
+elab-smt2            10
+lint-lite            37
+elab-lite             8
+test-smt2         2,469  Top-level model build about 10 minutes of it; the
+                         longest suites run over a million cycles
+test-lite             -  Not measured
+mutants               -  Not measured; the same 30 rows ran apart with
+                         29 killed and 1 waived
+===========  ==========  ====================================================
+
+The aim of ten minutes for lint, elab and test is missed, mostly by the
+top-level model builds and the four suites of over a million cycles
+(recovery-walk, branchy, corner-simultaneous-walk and recovery-long-2).

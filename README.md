@@ -101,8 +101,9 @@ The following results were measured, each by the make target named.
 | Map reads per trace-path uop, rate loops               | 0.27 to 0.63 (target 0.7 at most)        | `make top-rate-loop<N>`            |
 | Trace-cache hit fraction in the rate windows           | 1.000                                    | `make top-rate-loop<N>`            |
 | Comparators enabled, scheduler half full (59 of 96)    | 8.4% (target under 40%)                  | `make top-comparators`             |
-| Repair latency, single trace-exit repairs with a checkpoint | 2 to 4 cycles, mean 2.13 (target 2, missed) | `make top-repair`            |
-| Other thread's rename rate during repairs              | 133% of its rate outside them (target 90%) | `make top-repair`                |
+| Repair latency, single trace-exit repairs with a checkpoint | 2 or 3 cycles, mean 2.11 (target 2, missed) | `make top-repair`            |
+| Other thread's rename rate during repairs              | 131% of its rate outside them (target 90%) | `make top-repair`                |
+| Walk rate with the checkpoints exhausted               | 5.73 uops a cycle over 72 walks (specified 6) | `make top-recovery-walk`       |
 | Thread 1's issue rate with thread 0 demoted, and without the throttle | 2.65 and 2.59 uops a cycle | `make top-replay-throttle`      |
 | Replay models, pipeline and messages                   | 617,522 and 1,830,839 states, no error   | `make model`                       |
 | Whole engine, synthesis before layout at 2.5 ns        | 1,313,963 cells, worst slack -1,002 ps   | `make synth`                       |
