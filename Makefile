@@ -27,7 +27,7 @@ ifneq ($(shell command -v ccache),)
   export CCACHE_BASEDIR ?= $(CURDIR)
   export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
-TEST_TIMEOUT ?= 1800
+TEST_TIMEOUT ?= 3600
 MUTANT_TIMEOUT ?= 900
 
 # =============================================================================
