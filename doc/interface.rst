@@ -752,7 +752,8 @@ RegCountCtrl    0      CLEAR         W1      0      Writing 1 clears every count
                                                     reads 0
 RegCountCtrl    1      FREEZE        RW      0      Counting stopped
 RegRobCap0/1    5:0    CAP           RW      28     Rows a thread may hold, taken as 3
-                                                    when below 3
+                                                    when below 3 and as 53 when
+                                                    above 53
 RegSchedCap0/1  6:0    CAP           RW      48     Scheduler entries a thread may hold,
                                                     taken as 6 when below 6
 RegReplayThr    15:0   THRESHOLD     RW      16     Cancelling outcomes per window
@@ -768,8 +769,12 @@ and a cap below the thread's occupancy flushes nothing. A cap reads back as
 written. Thread select takes only whole bundles, and a bundle of six uops
 beside a tail row with one free slot needs two more rows. A ROB cap below 3
 rows therefore has the effect of 3, and a scheduler cap below 6 entries that
-of 6, so that a drained thread is always selected again. A thread cannot hold
-more than 18 entries of a bank, so a scheduler cap above 72 has the effect of 72.
+of 6, so that a drained thread is always selected again. A ROB cap above 53
+rows has the effect of 53, the pool of 56 rows less that floor of 3, so that a
+thread at its cap always leaves the other thread the rows of its floor. A
+thread cannot hold more than 18 entries of a bank, so a scheduler cap above 72
+has the effect of 72, and the other thread keeps its 6 entries of every bank at
+any scheduler cap.
 
 4.3 Event Counters
 ==================

@@ -470,7 +470,12 @@ a ROB cap below 3 rows is taken as 3 and a scheduler cap below 6 entries as 6.
 A thread's tail row is held until its last column is written, and a full
 bundle beside a tail row with one free slot needs two more rows, so these
 floors let a drained thread always take its next bundle (Dschubba-SMT
-Interface Specification, section 4.2).
+Interface Specification, section 4.2). The ROB is the one shared resource
+without a reserved share, so a ROB cap above ``RobCapCeiling`` = 53 rows, the
+pool less ``RobCapFloor`` = 3, is taken as 53. A thread at its ROB cap then
+leaves the other thread the rows of its floor. The scheduler cap needs no
+ceiling, because the bank shares above already keep 6 entries of every bank for
+the other thread.
 
 A flush of a thread closes its tail row at the next clock edge (section 8.1),
 while the bundle selected in the flush cycle reaches D after it. The free slots

@@ -32,8 +32,8 @@ module dsc_tsel_reserve
 
   // A tail row with one free slot is held until its last column commits, and a
   // full bundle beside it needs two more rows, so smaller caps are raised to
-  // these floors to keep the thread selectable
-  localparam int RobCapFloor = 3;
+  // these floors to keep the thread selectable. ROB caps above RobCapCeiling
+  // are lowered to it, so that the other thread always finds its floor free.
   localparam int SchedCapFloor = BundleWidth;
 
   typedef logic [7:0] amount_t;
@@ -220,7 +220,9 @@ module dsc_tsel_reserve
     therm_t  [BundleWidth-1:0][Needs-1:0] count;
 
     assign rob_cap = (amount_t'(ctrl_if.rob_cap[t]) < amount_t'(RobCapFloor))
-        ? amount_t'(RobCapFloor) : amount_t'(ctrl_if.rob_cap[t]);
+        ? amount_t'(RobCapFloor)
+        : (amount_t'(ctrl_if.rob_cap[t]) > amount_t'(RobCapCeiling))
+        ? amount_t'(RobCapCeiling) : amount_t'(ctrl_if.rob_cap[t]);
     assign sched_cap = (amount_t'(ctrl_if.sched_cap[t]) < amount_t'(SchedCapFloor))
         ? amount_t'(SchedCapFloor) : amount_t'(ctrl_if.sched_cap[t]);
     assign rows_other = rows_for(fly_uops[Other], avail_if.tail_slots[Other]);

@@ -64,6 +64,11 @@ package dsc_pkg;
   localparam int RobColWidth     = 2;
   localparam int RobEntries      = RobRows * RobCols;
   localparam int RobIdWidth      = RobRowWidth + RobColWidth;
+
+  // Effective ROB cap of a thread in rows; the ceiling leaves the other
+  // thread the floor
+  localparam int RobCapFloor     = 3;
+  localparam int RobCapCeiling   = RobRows - RobCapFloor;
   localparam int CommitWidth     = 6;
   localparam int WalkWidth       = 6;
 

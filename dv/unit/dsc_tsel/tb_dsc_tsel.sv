@@ -123,6 +123,7 @@ module tb_dsc_tsel;
   int n_bundles, n_uops, n_cross, n_livein_stop, n_prio, n_bypass, n_decode;
   int n_flush_pick;
   int n_tail_cut;
+  int n_ceiling;
   int n_uops_thread[NumThreads];
 
   function automatic bundle_lane_t trace_lane(item_t it, int s);
@@ -204,6 +205,13 @@ module tb_dsc_tsel;
     return (cap < floor) ? floor : cap;
   endfunction
 
+  // A ROB cap over the pool less the other thread's floor acts as that ceiling
+  function automatic int rob_cap(int t);
+    int ceiling = RobRows - 3;
+    int cap = cap_floor(int'(ctrl_if.rob_cap[t]), 3);
+    return (cap > ceiling) ? ceiling : cap;
+  endfunction
+
   // The whole bundle must be covered, counting the bundles in R1 to D and, for
   // tags, the bundle in R1
   function automatic bit fits(int t, need_t n);
@@ -246,7 +254,10 @@ module tb_dsc_tsel;
     rows_own = rows_for(own.uops + n.uops, tail_own);
     rows_other = rows_for(other.uops, int'(avail_if.tail_slots[o]));
     rows_open = rows_for(own.uops + n.uops, int'(avail_if.tail_slots[t]));
-    if (int'(avail_if.rows_used[t]) + rows_own > cap_floor(int'(ctrl_if.rob_cap[t]), 3)) return 0;
+    if (int'(avail_if.rows_used[t]) + rows_own > rob_cap(t)) begin
+      if (int'(avail_if.rows_used[t]) + rows_own <= int'(ctrl_if.rob_cap[t])) n_ceiling++;
+      return 0;
+    end
     if (rows_own + rows_other > int'(avail_if.rows_free)) begin
       if (rows_open + rows_other <= int'(avail_if.rows_free)) n_tail_cut++;
       return 0;
@@ -540,7 +551,7 @@ module tb_dsc_tsel;
       avail_if.store_credits[t] = plenty ? 5'd16 : 5'($urandom_range(0, 6));
       for (int b = 0; b < NumBanks; b++)
         avail_if.bank_free[b][t] = plenty ? 5'd18 : 5'($urandom_range(0, 18));
-      ctrl_if.rob_cap[t] = plenty ? 6'd28 : 6'($urandom_range(0, 30));
+      ctrl_if.rob_cap[t] = plenty ? 6'd28 : 6'($urandom_range(0, 63));
       ctrl_if.sched_cap[t] = plenty ? 7'd48 : 7'($urandom_range(0, 60));
     end
     avail_if.rows_free = plenty ? 6'd56 : 6'($urandom_range(0, 20));
@@ -802,6 +813,45 @@ module tb_dsc_tsel;
     drain();
   endtask
 
+  // A thread whose ROB cap is the register maximum stops at the ceiling, which
+  // leaves the other thread the rows of a full bundle beside its tail row
+  task automatic case_full_cap();
+    int start_uops[NumThreads];
+    int held;
+    int beyond;
+    trace_mode = 2'b11;
+    decode_mode = 2'b00;
+    line_len_min = 16;
+    line_len_max = 16;
+    live_max = 1;
+    request_rate = 100;
+    set_avail(1);
+    ctrl_if.rob_cap[0] = '1;
+    ctrl_if.sched_cap[0] = '1;
+    held = n_ceiling;
+    for (int t = 0; t < NumThreads; t++) start_uops[t] = n_uops_thread[t];
+    for (int used = RobRows - 8; used <= RobRows - 3; used++) begin
+      avail_if.rows_used[0] = 6'(used);
+      avail_if.rows_used[1] = 6'd1;
+      avail_if.tail_slots[0] = 3'd0;
+      avail_if.tail_slots[1] = 3'd1;
+      avail_if.rows_free = 6'(RobRows - used - 1);
+      run(50);
+    end
+    beyond = n_uops_thread[0];
+    run(50);
+    if (n_uops_thread[0] != beyond)
+      fail($sformatf("thread 0 renamed %0d uops holding the ceiling's rows", n_uops_thread[0] - beyond));
+    if (n_ceiling == held) fail("no bundle of thread 0 held at the ROB cap ceiling");
+    if (n_uops_thread[1] - start_uops[1] < 6 * 30)
+      fail($sformatf("thread 1 renamed %0d uops in 350 cycles beside a thread at the full ROB cap",
+                     n_uops_thread[1] - start_uops[1]));
+    $display("full cap: thread 0 %0d uops, thread 1 %0d uops, %0d held at the ceiling",
+             n_uops_thread[0] - start_uops[0], n_uops_thread[1] - start_uops[1], n_ceiling - held);
+    set_avail(1);
+    drain();
+  endtask
+
   // A repairing thread with one free row beside a three-slot tail row is
   // refused a bundle of five or six uops in the cycle of its partial flush
   task automatic case_flush_tail();
@@ -853,6 +903,7 @@ module tb_dsc_tsel;
     case_live_ins();
     case_repair_priority();
     case_minimum_caps();
+    case_full_cap();
     case_flush_tail();
 
     // Random mixes
@@ -908,9 +959,9 @@ module tb_dsc_tsel;
     resolve_rate = 0;
     drain();
 
-    $display("tb_dsc_tsel: %0d bundles, %0d uops (%0d/%0d), %0d across lines, %0d live-in stops, %0d priority, %0d bypass, %0d decode, %0d closed tails",
+    $display("tb_dsc_tsel: %0d bundles, %0d uops (%0d/%0d), %0d across lines, %0d live-in stops, %0d priority, %0d bypass, %0d decode, %0d closed tails, %0d at the ROB ceiling",
              n_bundles, n_uops, n_uops_thread[0], n_uops_thread[1], n_cross, n_livein_stop, n_prio,
-             n_bypass, n_decode, n_tail_cut);
+             n_bypass, n_decode, n_tail_cut, n_ceiling);
     if (errors == 0) begin
       $display("PASS tb_dsc_tsel");
       $finish;
