@@ -21,7 +21,7 @@ RISCV_CFLAGS    := -march=rv64gc -mabi=lp64d -mcmodel=medany -O2 -g \
 RISCV_LDFLAGS   := -nostdlib -nostartfiles -static -T $(CASES_DIR)/link.ld \
                    -Wl,--no-warn-rwx-segments
 RISCV_CRT0      := $(CASES_DIR)/crt0.S
-RISCV_COMMON    := $(RISCV_CRT0) $(CASES_DIR)/link.ld $(CASES_DIR)/test.h
+RISCV_COMMON    := $(RISCV_CRT0) $(CASES_DIR)/link.ld $(CASES_DIR)/test.h $(CASES_DIR)/rate_check.h
 
 LOOP_BODIES     := 5 9 13 16 24
 C_PROGRAMS      := qsort sha fp branchy chase longmix

@@ -9,6 +9,8 @@
 
 #define RESULT_WORDS 8
 
+#include "rate_check.h"
+
   .macro seed_state
   li s2, 0x12345
   li s3, 0x7777
@@ -22,17 +24,6 @@
   fmv.d.x f29, zero
   .endm
 
-  .macro save_state base
-  sd s2, 0(\base)
-  sd s3, 8(\base)
-  sd s5, 16(\base)
-  sd s6, 24(\base)
-  fsd f4, 32(\base)
-  fsd f5, 40(\base)
-  fsd f28, 48(\base)
-  fsd f29, 56(\base)
-  .endm
-
   .text
   .globl main
 main:
@@ -42,14 +33,7 @@ main:
   sd s5, 16(sp)
   sd s6, 24(sp)
 
-# FP constant: 1.5 * 1.5 + 1.5 is exact, so no flag is raised
-  li t4, 3
-  fcvt.d.w f1, t4
-  li t4, 2
-  fcvt.d.w f2, t4
-  fdiv.d f1, f1, f2
-  la a0, table
-  la a1, stores
+  load_constants
   la a4, targets
 
 # loop under test: the jump takes its target from a table, as a switch does,
@@ -80,40 +64,9 @@ main:
   la t1, results
   save_state t1
 
-# same work without the jump, as the expected values
-  seed_state
-  li t0, ITERATIONS
-4:
-  add s2, s2, a2
-  ld a2, 8(a0)
-  fcvt.d.w f4, s2
-  sub s5, s5, s2
-  sd s2, 0(a1)
-  fmadd.d f28, f1, f1, f1
-  add s6, s6, a2
-  ld a3, 16(a0)
-  fcvt.d.w f5, s5
-  sd s5, 8(a1)
-  sub s3, s3, a3
-  fmadd.d f29, f1, f1, f1
-  addi t0, t0, -1
-  bnez t0, 4b
-  la t1, results + 8 * RESULT_WORDS
-  save_state t1
+# expected values and exit code
+  check_results
 
-# both result areas must agree word for word
-  la t4, results
-  li t5, RESULT_WORDS
-  li a0, 2
-5:
-  ld t1, 0(t4)
-  ld t2, (8 * RESULT_WORDS)(t4)
-  bne t1, t2, 9f
-  addi t4, t4, 8
-  addi t5, t5, -1
-  bnez t5, 5b
-  li a0, 0
-9:
   ld s2, 0(sp)
   ld s3, 8(sp)
   ld s5, 16(sp)
@@ -126,16 +79,4 @@ main:
 targets:
   .dword 2b
 
-  .data
-  .align 3
-table:
-  .dword 0x0123456789abcdef
-  .dword 0x1122334455667788
-  .dword 0x0f0e0d0c0b0a0908
-
-  .bss
-  .align 3
-stores:
-  .zero 16
-results:
-  .zero 16 * RESULT_WORDS
+  rate_data
