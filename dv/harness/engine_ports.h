@@ -36,6 +36,7 @@ constexpr int NumIntTags       = 256;
 constexpr int NumFpTags        = 192;
 constexpr int NumTags          = NumIntTags + NumFpTags;
 
+constexpr int RobCols      = 4;
 constexpr int LoadCredits  = 24;
 constexpr int StoreCredits = 16;
 

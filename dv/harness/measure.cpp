@@ -142,6 +142,15 @@ void Neighborhood::measure_window(const PinsIn &in, const PinsOut &out) {
   }
   window_.occupancy_sum += occupancy_;
   window_.occupancy_peak = std::max(window_.occupancy_peak, occupancy_);
+
+  // ROB rows of the uops whose ROB id a port has shown
+  for (unsigned t = 0; t < NumThreads; t++) {
+    std::set<unsigned> rows;
+    for (const DynPtr &u : threads_[t].flight) {
+      if (u->rob_known && !u->squashed) rows.insert(u->rob_id / RobCols);
+    }
+    window_.rows_peak[t] = std::max(window_.rows_peak[t], static_cast<unsigned>(rows.size()));
+  }
 }
 
 // ---------------------------------------------------------------------------
@@ -239,6 +248,9 @@ void Neighborhood::report_counters() {
                       decode_enabled[1], window_.cycles));
   block.count("decode groups taken", decode_groups,
               options_.expect_no_decode ? "target 0 in the window" : "in the window");
+  block.count("ROB rows held, peak", std::max(window_.rows_peak[0], window_.rows_peak[1]),
+              format("at least, thread 0 %u, thread 1 %u, in the window", window_.rows_peak[0],
+                     window_.rows_peak[1]));
   block.figure("scheduler entries held", occupancy, 1,
                format("at least, of %u on average (%.1f%%), peak %u", SchedEntries,
                       100.0 * occupancy / SchedEntries, window_.occupancy_peak));
@@ -317,6 +329,22 @@ void Neighborhood::report_counters() {
       c.failed = true;
       fail(NoCheck, "%.1f scheduler entries held on average over %" PRIu64 " cycles, target %.1f", occupancy,
            window_.cycles, options_.expect_occupancy);
+    }
+  }
+  if (options_.expect_rows0 > 0) {
+    Check &c = check("thread 0 ROB rows");
+    if (!window_done || window_.rows_peak[0] < options_.expect_rows0) {
+      c.failed = true;
+      fail(NoCheck, "thread 0 held at most %u ROB rows at once in the window, expected %u", window_.rows_peak[0],
+           options_.expect_rows0);
+    }
+  }
+  if (options_.expect_commits1 > 0) {
+    Check &c = check("thread 1 progress");
+    if (!window_done || counters_[1][DSC_CNT_COMMITS] < options_.expect_commits1) {
+      c.failed = true;
+      fail(NoCheck, "thread 1 committed %" PRIu64 " uops in the window, expected at least %" PRIu64,
+           counters_[1][DSC_CNT_COMMITS], options_.expect_commits1);
     }
   }
   if (options_.expect_comparators > 0.0) {

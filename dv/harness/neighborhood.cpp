@@ -53,6 +53,8 @@ const char *usage_text() {
          "  --expect-repair-latency X  fail above X cycles per repair, or without repairs\n"
          "  --expect-no-decode         fail when a decode group is taken in the window\n"
          "  --expect-occupancy X       fail below X scheduler entries held on average in the window\n"
+         "  --expect-rows0 N           fail unless thread 0 holds N ROB rows at once in the window\n"
+         "  --expect-commits1 N        fail when thread 1 commits fewer than N uops in the window\n"
          "  --expect-comparators X     fail at or above X percent of the wakeup comparators enabled\n"
          "  --expect-shadow-dispatch   fail unless a memory uop is dispatched in a missed load's shadow\n"
          "  --expect-shadow-broadcast  fail unless a cancel kills a multiply or FPU result reserved past it\n"
@@ -132,6 +134,8 @@ bool parse_options(int argc, char **argv, Options &o, std::string &message) {
       else if (a == "--expect-repair-latency") o.expect_repair_latency = std::stod(value("--expect-repair-latency"));
       else if (a == "--expect-no-decode") o.expect_no_decode = true;
       else if (a == "--expect-occupancy") o.expect_occupancy = std::stod(value("--expect-occupancy"));
+      else if (a == "--expect-rows0") o.expect_rows0 = std::stoul(value("--expect-rows0"));
+      else if (a == "--expect-commits1") o.expect_commits1 = std::stoull(value("--expect-commits1"));
       else if (a == "--expect-comparators") o.expect_comparators = std::stod(value("--expect-comparators"));
       else if (a == "--quiet") o.quiet = true;
       else if (a == "--log-front-end") o.log_front_end = true;

@@ -64,6 +64,8 @@ struct Options {
   double expect_repair_latency = 0.0;
   bool expect_no_decode = false;
   double expect_occupancy = 0.0;
+  unsigned expect_rows0 = 0;
+  uint64_t expect_commits1 = 0;
   double expect_comparators = 0.0;
   unsigned divide_latency = 0;
   bool expect_shadow_dispatch = false;
@@ -533,6 +535,7 @@ class Neighborhood {
     std::array<uint64_t, NumThreads> decode_groups{};
     uint64_t occupancy_sum = 0;
     unsigned occupancy_peak = 0;
+    std::array<unsigned, NumThreads> rows_peak{};
   };
   Window window_;
   ApbOp window_clear_;
