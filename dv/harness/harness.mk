@@ -25,7 +25,7 @@ RISCV_COMMON    := $(RISCV_CRT0) $(CASES_DIR)/link.ld $(CASES_DIR)/test.h $(CASE
 
 LOOP_BODIES     := 5 9 13 16 24
 C_PROGRAMS      := qsort sha fp branchy chase longmix
-ASM_PROGRAMS    := trap fencei rvc farjump branch3 indirect chains shadow trapmid firstexit asid fencefill \
+ASM_PROGRAMS    := trap fencei rvc farjump branch3 indirect chains shadow trapmid firstexit asid fencefill robfill \
                    repairloop
 HARNESS_ELFS    := $(addprefix $(HARNESS_PROGS)/,$(addsuffix .elf,$(C_PROGRAMS) $(ASM_PROGRAMS))) \
                    $(foreach body,$(LOOP_BODIES),$(HARNESS_PROGS)/loop$(body).elf)

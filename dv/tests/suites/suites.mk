@@ -45,9 +45,9 @@ $(eval $(call top_suite,reset-preset,--t0 $(P)/sha.elf --t1 $(P)/qsort.elf --spi
 # a thread held at a small cap must not stop the other (second review case 2)
 $(eval $(call top_suite,caps,--t0 $(P)/sha.elf --t1 $(P)/qsort.elf --spike --seed 23 --rob-cap0 2 --sched-cap0 6,23))
 
-# thread 0 at the register maximum of both caps, its divide chains filling the
-# ROB, must not stop thread 1
-$(eval $(call top_suite,caps-full,--t0 $(P)/chains.elf --t1 $(P)/qsort.elf --spike --seed 24 --divide-latency 100 \
+# thread 0 at the register maximum of both caps, a divide chain at its ROB head
+# while its rows fill, must not stop thread 1
+$(eval $(call top_suite,caps-full,--t0 $(P)/robfill.elf --t1 $(P)/qsort.elf --spike --seed 24 --divide-latency 100 \
   --rob-cap0 63 --sched-cap0 127 --measure-from 2000 --measure-cycles 8000 --expect-rows0 29 --expect-commits1 1,24))
 
 # comparators enabled with the scheduler at least half full: divide chains
