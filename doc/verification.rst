@@ -108,6 +108,9 @@ random-0 to -15           Random harness timing and stalls, wrong-path rates of 
 reset-rst                 rst_n alone in mid-traffic, an access in the first cycle
 reset-preset              presetn alone in mid-traffic, an access in the first cycle
 caps                      A thread held at a small cap while the other runs
+caps-full                 Thread 0 at the register maximum of both caps, a
+                          divide chain holding its rows up to the ROB cap
+                          ceiling, while thread 1 commits
 decode-only               The decode path alone
 trace-off                 Trace path disabled by register
 slow-decode               Hits alternating with misses behind a slow decoder
@@ -296,8 +299,8 @@ Case   Test                                               State
 12     dsc_rob full ROB with partial rows                 run
 13     dsc_tc tag compare with context; corner-asid       run
        suite, two contexts and sfence.vma
-14     dsc_tsel tight resources and minimum caps; caps    run
-       suite
+14     dsc_tsel tight resources, minimum and maximum      run
+       caps; caps and caps-full suites
 15     dsc_sched fill seven cycles after select;          run
        sched_tb late_wake_seven; port assertion; models
 16     Port assertion of the four-cycle minimum; replay   run
