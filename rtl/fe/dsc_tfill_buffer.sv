@@ -338,30 +338,55 @@ module dsc_tfill_buffer
   // Confirm by retirement
   // ===========================================================================
 
-  count_t retired;
-  count_t block_ends;
+  // The run of retired lanes is kept as a thermometer, and every pointer it
+  // moves is formed for each run length ahead of it, so the late rob_id
+  // compares only steer a one-hot select instead of feeding the adders
+  localparam int Steps = CommitWidth + 1;
+
+  logic   [CommitWidth-1:0] run;
+  logic   [      Steps-1:0] run_end;
+  logic   [CommitWidth-1:0] end_flag;
+  count_t [      Steps-1:0] end_prefix;
+  index_t [      Steps-1:0] confirm_step;
 
   always_comb begin
-    logic run;
-    run        = 1'b1;
-    retired    = '0;
-    block_ends = '0;
-    confirmed  = '0;
+    logic open;
+    open      = 1'b1;
+    confirmed = '0;
     for (int j = 0; j < CommitWidth; j++) begin
       index_t idx;
       logic   match;
-      idx   = wrap_add(confirm, count_t'(j));
+      idx   = confirm_step[j];
       match = 1'b0;
       for (int k = 0; k < CommitWidth; k++) begin
         match = match || (commit_valid[k] && (commit_rob_id[k] == entry[idx].uop.rob_id));
       end
-      run = run && match && (count_t'(j) < unconfirmed_now) && !(flush_valid && flush_all);
-      if (run) begin
-        retired        = retired + count_t'(1);
-        block_ends     = block_ends + count_t'(entry[idx].uop.block_end || cut[idx]);
+      open   = open && match && (count_t'(j) < unconfirmed_now) && !(flush_valid && flush_all);
+      run[j] = open;
+      if (open) begin
         confirmed[idx] = 1'b1;
       end
     end
+  end
+
+  // Run length, one-hot
+  assign run_end[0] = !run[0];
+  for (genvar j = 1; j < CommitWidth; j++) begin : g_run_end
+    assign run_end[j] = run[j-1] && !run[j];
+  end
+  assign run_end[CommitWidth] = run[CommitWidth-1];
+
+  // Block ends and pointer of each run length
+  always_comb begin
+    end_prefix[0] = '0;
+    for (int j = 0; j < CommitWidth; j++) begin
+      end_flag[j]     = entry[confirm_step[j]].uop.block_end || cut[confirm_step[j]];
+      end_prefix[j+1] = end_prefix[j] + count_t'(end_flag[j]);
+    end
+  end
+
+  for (genvar j = 0; j < Steps; j++) begin : g_confirm_step
+    assign confirm_step[j] = wrap_add(confirm, count_t'(j));
   end
 
   // ===========================================================================
@@ -375,14 +400,33 @@ module dsc_tfill_buffer
   // the late group write
   count_t placed_count;
   count_t count_base;
-  count_t unconfirmed_base;
-  count_t blocks_base;
+  count_t blocks_held;
+  count_t unconfirmed_kept;
+  count_t unconfirmed_grown;
+  count_t blocks_next;
+  count_t blocks_cut;
+  index_t confirm_next;
 
   assign placed_count = count_t'($countones(placed));
-  assign count_base = count_now - popped;
-  assign unconfirmed_base = unconfirmed_now - retired;
-  assign blocks_base      = ready_blocks + block_ends
-      - count_t'(pop && head_valid && head_entry.block_end);
+  assign count_base   = count_now - popped;
+  assign blocks_held  = ready_blocks - count_t'(pop && head_valid && head_entry.block_end);
+
+  always_comb begin
+    unconfirmed_kept  = '0;
+    unconfirmed_grown = '0;
+    blocks_next       = '0;
+    blocks_cut        = '0;
+    confirm_next      = '0;
+    for (int j = 0; j < Steps; j++) begin
+      if (run_end[j]) begin
+        unconfirmed_kept  = unconfirmed_kept | (unconfirmed_now - count_t'(j));
+        unconfirmed_grown = unconfirmed_grown | (unconfirmed_now + placed_count - count_t'(j));
+        blocks_next       = blocks_next | (blocks_held + end_prefix[j]);
+        blocks_cut        = blocks_cut | (blocks_held + end_prefix[j] + count_t'(1));
+        confirm_next      = confirm_next | confirm_step[j];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || invalidate) begin
@@ -406,12 +450,12 @@ module dsc_tfill_buffer
       end
 
       head <= wrap_add(head, popped);
-      confirm <= wrap_add(confirm, retired);
+      confirm <= confirm_next;
       tail <= group_write ? wrap_add(tail_now, placed_count) : tail_now;
       count <= group_write ? count_base + placed_count : count_base;
-      unconfirmed <= group_write ? unconfirmed_base + placed_count : unconfirmed_base;
+      unconfirmed <= group_write ? unconfirmed_grown : unconfirmed_kept;
       trim_mask <= squash;
-      ready_blocks <= cut_ready ? blocks_base + count_t'(1) : blocks_base;
+      ready_blocks <= cut_ready ? blocks_cut : blocks_next;
       if (flush_valid || mispredict_valid || (keep != '0 && (stage_lost || overflow))) begin
         skip <= 1'b1;
       end else if (started) begin
@@ -448,8 +492,9 @@ module dsc_tfill_buffer
     end
   end
 
-  // The trim pending on count and unconfirmed cancels in the difference
-  assign head_valid = (count != unconfirmed) && (ready_blocks != '0);
+  // A ready block end lies among the retired entries, so the count of
+  // retired entries need not be compared here
+  assign head_valid = ready_blocks != '0;
   always_comb begin
     head_entry           = head_slot.uop;
     head_entry.block_end = head_slot.uop.block_end || cut[head];
