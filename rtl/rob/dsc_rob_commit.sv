@@ -185,7 +185,6 @@ module dsc_rob_commit
     end
   end
 
-  row_t         [            1:0] sel_row;
   rob_state_t   [CommitWidth-1:0] lane_state;
   rob_payload_t [CommitWidth-1:0] lane_payload;
   rob_id_t      [CommitWidth-1:0] lane_id;
@@ -194,7 +193,6 @@ module dsc_rob_commit
   logic         [CommitWidth-1:0] lane_redirect;
 
   always_comb begin
-    sel_row       = win_row[sel_thread][1:0];
     lane_payload  = thread_payload[sel_thread];
     lane_id       = thread_id[sel_thread];
     lane_state    = thread_lane[sel_thread];
@@ -203,10 +201,36 @@ module dsc_rob_commit
     lane_redirect = thread_redirect[sel_thread] & {CommitWidth{sel_any}};
   end
 
-  logic [1:0] rows_done;
-  logic       group_trap;
-  logic       group_redirect;
-  logic       group_fence;
+  logic [NumThreads-1:0][        1:0] rows_done;
+  logic [NumThreads-1:0][RobRows-1:0] thread_rows;
+  logic                               group_trap;
+  logic                               group_redirect;
+  logic                               group_fence;
+
+  // A row returns to the pool when its column 3 commits. Each thread's rows
+  // are decoded before the pick, which then steers only the last select. The
+  // group is a run from the head, so a row is done when the lane on its
+  // column 3 commits.
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      rows_done[t]   = '0;
+      thread_rows[t] = '0;
+      for (int i = 0; i < CommitWidth; i++) begin
+        if (int'(head_col[t]) + i == RobCols - 1) begin
+          rows_done[t][0] = thread_commit[t][i];
+        end
+        if (int'(head_col[t]) + i == 2 * RobCols - 1) begin
+          rows_done[t][1] = thread_commit[t][i];
+        end
+      end
+      if (rows_done[t][0]) begin
+        thread_rows[t][win_row[t][0]] = 1'b1;
+      end
+      if (rows_done[t][1]) begin
+        thread_rows[t][win_row[t][1]] = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     group_trap     = 1'b0;
@@ -218,16 +242,7 @@ module dsc_rob_commit
       group_fence    = group_fence || (lane_redirect[i] && lane_state[i].fence);
     end
 
-    rows_done   = sel_any ? thread_head_pos[sel_thread][3:2] : '0;
-
-    // A row returns to the pool when its column 3 commits
-    commit_rows = '0;
-    if (rows_done >= 2'd1) begin
-      commit_rows[sel_row[0]] = 1'b1;
-    end
-    if (rows_done >= 2'd2) begin
-      commit_rows[sel_row[1]] = 1'b1;
-    end
+    commit_rows = sel_any ? thread_rows[sel_thread] : '0;
     for (int t = 0; t < NumThreads; t++) begin
       if (skip[t]) begin
         commit_rows[win_row[t][0]] = 1'b1;
