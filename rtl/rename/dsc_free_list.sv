@@ -82,6 +82,7 @@ module dsc_free_list
   logic [CommitWidth-1:0] compact_valid;
   preg_idx_t [CommitWidth-1:0] compact_tag;
   ptr_t [CommitWidth-1:0] compact_ptr;
+  logic [CommitWidth:0] push_rank;
   logic [2:0] push_count;
 
   // The rank is kept one-hot and shifted by each set lane, so each lane
@@ -93,6 +94,7 @@ module dsc_free_list
       lane_rank[lane] = push_valid[lane] ? rank[CommitWidth-1:0] : '0;
       rank            = push_valid[lane] ? {rank[CommitWidth-1:0], 1'b0} : rank;
     end
+    push_rank  = rank;
     push_count = '0;
     for (int k = 0; k <= CommitWidth; k++) begin
       if (push && rank[k]) begin
@@ -112,16 +114,25 @@ module dsc_free_list
     end
   end
 
-  for (genvar k = 0; k < CommitWidth; k++) begin : g_push_ptr
-    assign compact_ptr[k] = ptr_add(tail_q, 3'(k));
+  // Every tail a push can reach is formed ahead, and the final rank selects
+  // one, which keeps the pointer adder off the lane mask
+  ptr_t [CommitWidth:0] tail_step;
+
+  for (genvar k = 0; k <= CommitWidth; k++) begin : g_push_ptr
+    assign tail_step[k] = ptr_add(tail_q, 3'(k));
   end
+
+  assign compact_ptr = tail_step[CommitWidth-1:0];
 
   // ===========================================================================
   // Pointer updates
   // ===========================================================================
 
   always_comb begin
-    tail_d   = ptr_add(tail_q, push_count);
+    tail_d = push ? '0 : tail_q;
+    for (int k = 0; k <= CommitWidth; k++) begin
+      tail_d = tail_d | ((push && push_rank[k]) ? tail_step[k] : '0);
+    end
     commit_d = ptr_add(commit_q, commit_count);
     if (flush) begin
       alloc_d = commit_d;
