@@ -378,10 +378,13 @@ module dsc_tfill_buffer
 
   // Block ends and pointer of each run length
   always_comb begin
+    count_t ends;
+    ends          = '0;
     end_prefix[0] = '0;
     for (int j = 0; j < CommitWidth; j++) begin
       end_flag[j]     = entry[confirm_step[j]].uop.block_end || cut[confirm_step[j]];
-      end_prefix[j+1] = end_prefix[j] + count_t'(end_flag[j]);
+      ends            = ends + count_t'(end_flag[j]);
+      end_prefix[j+1] = ends;
     end
   end
 
