@@ -81,6 +81,7 @@ module dsc_rob
   logic         [ NumThreads-1:0]                  skip;
   logic         [ NumThreads-1:0][CommitWidth-1:0] thread_commit;
   logic         [ NumThreads-1:0][            3:0] thread_head_pos;
+  logic         [ NumThreads-1:0][            1:0] rows_done;
   logic         [    RobRows-1:0]                  commit_rows;
   logic         [ NumThreads-1:0]                  full_take;
   logic                                            full_redirect;
@@ -257,6 +258,7 @@ module dsc_rob
       .skip           (skip),
       .thread_commit  (thread_commit),
       .thread_head_pos(thread_head_pos),
+      .rows_done      (rows_done),
       .commit_rows    (commit_rows),
       .full_take      (full_take),
       .full_redirect  (full_redirect),
@@ -302,6 +304,7 @@ module dsc_rob
       .sel_any        (sel_any),
       .sel_thread     (sel_thread),
       .thread_head_pos(thread_head_pos),
+      .rows_done      (rows_done),
       .skip           (skip),
       .commit_rows    (commit_rows),
       .flush          (flush_q),

@@ -34,6 +34,7 @@ module dsc_rob_commit
     output logic    [NumThreads-1:0]                  skip,
     output logic    [NumThreads-1:0][CommitWidth-1:0] thread_commit,
     output logic    [NumThreads-1:0][            3:0] thread_head_pos,
+    output logic    [NumThreads-1:0][            1:0] rows_done,
     output logic    [   RobRows-1:0]                  commit_rows,
 
     // Full flush of a trap or serializing commit, and the refetch PC of a
@@ -201,7 +202,6 @@ module dsc_rob_commit
     lane_redirect = thread_redirect[sel_thread] & {CommitWidth{sel_any}};
   end
 
-  logic [NumThreads-1:0][        1:0] rows_done;
   logic [NumThreads-1:0][RobRows-1:0] thread_rows;
   logic                               group_trap;
   logic                               group_redirect;

@@ -20,6 +20,7 @@ module dsc_rob_rows
     input logic                          sel_any,
     input thread_t                       sel_thread,
     input logic    [NumThreads-1:0][3:0] thread_head_pos,
+    input logic    [NumThreads-1:0][1:0] rows_done,
     input logic    [NumThreads-1:0]      skip,
     input logic    [   RobRows-1:0]      commit_rows,
 
@@ -79,6 +80,41 @@ module dsc_rob_rows
   // List pointers
   // ===========================================================================
 
+  // The rows leaving a thread's list are known late from the commit run, so
+  // the pointer and count are formed for every row step ahead and selected
+  // by the step
+  localparam int Steps = 3;
+
+  logic  [NumThreads-1:0][Steps-1:0] step;
+  row_t  [NumThreads-1:0]            rows_in;
+  slot_t [NumThreads-1:0]            head_next;
+  row_t  [NumThreads-1:0]            count_next;
+  row_t  [NumThreads-1:0]            count_cut;
+
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      logic taken;
+      taken         = sel_any && sel_thread == thread_t'(t);
+      rows_in[t]    = (disp_thread == thread_t'(t)) ? row_t'(append_count) : '0;
+
+      // A skip and a commit of the same thread never meet
+      step[t][0]    = !skip[t] && !(taken && rows_done[t][0]);
+      step[t][1]    = skip[t] || (taken && rows_done[t][0] && !rows_done[t][1]);
+      step[t][2]    = !skip[t] && taken && rows_done[t][1];
+
+      head_next[t]  = '0;
+      count_next[t] = '0;
+      count_cut[t]  = '0;
+      for (int k = 0; k < Steps; k++) begin
+        if (step[t][k]) begin
+          head_next[t]  = head_next[t] | (list_head[t] + slot_t'(k));
+          count_next[t] = count_next[t] | (list_count[t] + rows_in[t] - row_t'(k));
+          count_cut[t]  = count_cut[t] | (row_t'(cut_distance[t]) + row_t'(1) - row_t'(k));
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       list_head   <= '0;
@@ -89,27 +125,20 @@ module dsc_rob_rows
     end else begin
       for (int t = 0; t < NumThreads; t++) begin
         logic taken;
-        row_t rows_in;
-        row_t rows_out;
-        taken    = sel_any && sel_thread == thread_t'(t);
-        rows_in  = (disp_thread == thread_t'(t)) ? row_t'(append_count) : '0;
-        rows_out = taken ? row_t'(thread_head_pos[t][3:2]) : '0;
-        if (skip[t]) begin
-          rows_out = row_t'(1);
-        end
+        taken = sel_any && sel_thread == thread_t'(t);
         if (flush[t] && flush_all[t]) begin
           list_head[t]  <= list_tail_q[t];
           list_count[t] <= '0;
           head_col[t]   <= '0;
         end else begin
-          list_head[t] <= list_head[t] + slot_t'(rows_out);
+          list_head[t] <= head_next[t];
           if (flush[t]) begin
             // The list ends at the branch's row, which becomes the tail row
             list_tail_q[t] <= row_slot[cut_row[t]] + slot_t'(1);
-            list_count[t]  <= row_t'(cut_distance[t]) + row_t'(1) - rows_out;
+            list_count[t]  <= count_cut[t];
           end else begin
-            list_tail_q[t] <= list_tail_q[t] + slot_t'(rows_in);
-            list_count[t]  <= list_count[t] + rows_in - rows_out;
+            list_tail_q[t] <= list_tail_q[t] + slot_t'(rows_in[t]);
+            list_count[t]  <= count_next[t];
           end
           if (taken) begin
             head_col[t] <= thread_head_pos[t][1:0];
