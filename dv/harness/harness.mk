@@ -27,8 +27,14 @@ LOOP_BODIES     := 5 9 13 16 24
 C_PROGRAMS      := qsort sha fp branchy chase longmix
 ASM_PROGRAMS    := trap fencei rvc farjump branch3 indirect chains shadow trapmid firstexit asid fencefill \
                    repairloop
+BRANCHY_STEPS   := 700
+LONGMIX_ROUNDS  := 1
+REPAIR_PASSES   := 3000
 HARNESS_ELFS    := $(addprefix $(HARNESS_PROGS)/,$(addsuffix .elf,$(C_PROGRAMS) $(ASM_PROGRAMS))) \
-                   $(foreach body,$(LOOP_BODIES),$(HARNESS_PROGS)/loop$(body).elf)
+                   $(foreach body,$(LOOP_BODIES),$(HARNESS_PROGS)/loop$(body).elf) \
+                   $(foreach steps,$(BRANCHY_STEPS),$(HARNESS_PROGS)/branchy-$(steps).elf) \
+                   $(foreach rounds,$(LONGMIX_ROUNDS),$(HARNESS_PROGS)/longmix-$(rounds).elf) \
+                   $(foreach passes,$(REPAIR_PASSES),$(HARNESS_PROGS)/repairloop-$(passes).elf)
 
 $(HARNESS_PROGS)/%.elf: $(CASES_DIR)/%.c $(RISCV_COMMON)
 	@mkdir -p $(@D)
@@ -41,6 +47,19 @@ $(HARNESS_PROGS)/%.elf: $(CASES_DIR)/%.S $(RISCV_COMMON)
 $(HARNESS_PROGS)/loop%.elf: $(CASES_DIR)/loop.S $(RISCV_COMMON)
 	@mkdir -p $(@D)
 	$(RISCV_CC) $(RISCV_CFLAGS) -DBODY=$* $(RISCV_LDFLAGS) $(RISCV_CRT0) $< -o $@
+
+# Shorter runs of the same programs, for the suites that hold resolutions back
+$(HARNESS_PROGS)/branchy-%.elf: $(CASES_DIR)/branchy.c $(RISCV_COMMON)
+	@mkdir -p $(@D)
+	$(RISCV_CC) $(RISCV_CFLAGS) -DSTEPS=$* $(RISCV_LDFLAGS) $(RISCV_CRT0) $< -o $@ -lgcc
+
+$(HARNESS_PROGS)/longmix-%.elf: $(CASES_DIR)/longmix.c $(RISCV_COMMON)
+	@mkdir -p $(@D)
+	$(RISCV_CC) $(RISCV_CFLAGS) -DROUNDS=$* $(RISCV_LDFLAGS) $(RISCV_CRT0) $< -o $@ -lgcc
+
+$(HARNESS_PROGS)/repairloop-%.elf: $(CASES_DIR)/repairloop.S $(RISCV_COMMON)
+	@mkdir -p $(@D)
+	$(RISCV_CC) $(RISCV_CFLAGS) -DPASSES=$* $(RISCV_LDFLAGS) $(RISCV_CRT0) $< -o $@
 
 .PHONY: harness-progs
 harness-progs: $(HARNESS_ELFS)

@@ -4,7 +4,9 @@
 
 #include "test.h"
 
+#ifndef STEPS
 #define STEPS 3000
+#endif
 
 typedef uint64_t (*step_fn)(uint64_t, uint64_t);
 

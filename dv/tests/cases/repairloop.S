@@ -2,7 +2,9 @@
 # repairloop.S : a one-trace loop with an alternating first branch
 # =============================================================================
 
+#ifndef PASSES
 #define PASSES 6000
+#endif
 
   .text
   .globl main

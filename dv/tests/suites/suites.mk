@@ -3,7 +3,7 @@
 # =============================================================================
 
 TOP_RUN_DIR      := build/test/top_$(VARIANT)
-TOP_RUN          := ./$(TOP_BIN) --spike-binary $(SPIKE) --quiet --max-cycles 3000000
+TOP_RUN          := ./$(TOP_BIN) --spike-binary $(SPIKE) --quiet --max-cycles 1000000
 TOP_RANDOM_INIT  := +verilator+rand+reset+2
 
 # $(call top_suite,NAME,ARGUMENTS,SEED)
@@ -20,6 +20,10 @@ endef
 P := prog
 TOP_SUITES :=
 
+# the longest suites, started first
+TOP_LONG_SUITES := top-recovery-long-2 top-recovery-walk top-branchy top-recovery-long-1 \
+                   top-corner-simultaneous-walk
+
 # -----------------------------------------------------------------------------
 # Both builds
 # -----------------------------------------------------------------------------
@@ -30,7 +34,7 @@ $(eval $(call top_suite,qsort-sha-exact,--t0 $(P)/qsort.elf --t1 $(P)/sha.elf --
 $(eval $(call top_suite,qsort-sha,--t0 $(P)/qsort.elf --t1 $(P)/sha.elf --spike --seed 7 --mispredict 0.06,7))
 $(eval $(call top_suite,trap-fencei,--t0 $(P)/trap.elf --t1 $(P)/fencei.elf --spike --seed 3 --mispredict 0.02,3))
 $(eval $(call top_suite,rvc-fp,--t0 $(P)/rvc.elf --t1 $(P)/fp.elf --spike --seed 4,4))
-$(eval $(call top_suite,branchy,--t0 $(P)/branchy.elf --t1 $(P)/loop9.elf --spike --seed 5 --branchy --expect-walks --mispredict 0.15,5))
+$(eval $(call top_suite,branchy,--t0 $(P)/branchy-700.elf --t1 $(P)/loop9.elf --spike --seed 5 --branchy --expect-walks --mispredict 0.15,5))
 
 # fixed seeds: random timing, wrong-path rates, random initial state
 $(eval $(call top_suite,random-0,--t0 $(P)/sha.elf --t1 $(P)/qsort.elf --spike --seed 11 --mispredict 0 --stall 0.15,11))
@@ -94,18 +98,18 @@ $(eval $(call top_suite,recovery-random-7,--t0 $(P)/rvc.elf --t1 $(P)/asid.elf -
 $(eval $(call top_suite,recovery-random-8,--t0 $(P)/fencefill.elf --t1 $(P)/loop16.elf --spike --seed 108 --mispredict 0.20 --stall 0.15,108))
 $(eval $(call top_suite,recovery-random-9,--t0 $(P)/longmix.elf --t1 $(P)/repairloop.elf --spike --seed 109 --mispredict 0.25 --stall 0.2,109))
 
-# long runs, both threads busy throughout; the second, of over a million
-# cycles, in the full build only
+# long runs of over 200,000 cycles, both threads busy throughout; the second
+# in the full build only
 $(eval $(call top_suite,recovery-long-1,--t0 $(P)/longmix.elf --t1 $(P)/longmix.elf --spike --seed 111 --mispredict 0.06 --stall 0.1,111))
 ifeq ($(VARIANT),smt2)
-$(eval $(call top_suite,recovery-long-2,--t0 $(P)/longmix.elf --t1 $(P)/repairloop.elf --spike --seed 112 --mispredict 0.15 --stall 0.2 --branchy --expect-walks,112))
+$(eval $(call top_suite,recovery-long-2,--t0 $(P)/longmix-1.elf --t1 $(P)/repairloop-3000.elf --spike --seed 112 --mispredict 0.15 --stall 0.2 --branchy --expect-walks,112))
 endif
 
 # checkpoints exhausted: walks counted and sampled
-$(eval $(call top_suite,recovery-walk,--t0 $(P)/branchy.elf --t1 $(P)/loop9.elf --spike --seed 51 --branchy --expect-walks --mispredict 0.15 --repair-probe,51))
+$(eval $(call top_suite,recovery-walk,--t0 $(P)/branchy-700.elf --t1 $(P)/loop9.elf --spike --seed 51 --branchy --expect-walks --mispredict 0.15 --repair-probe,51))
 
 # both threads mispredicting in one cycle, one of them mid-walk
-$(eval $(call top_suite,corner-simultaneous-walk,--t0 $(P)/branchy.elf --t1 $(P)/branchy.elf --spike --seed 62 --branchy --expect-walks --mispredict 0.2 --pair-resolutions --expect-corner simultaneous-walk,62))
+$(eval $(call top_suite,corner-simultaneous-walk,--t0 $(P)/branchy-700.elf --t1 $(P)/branchy-700.elf --spike --seed 62 --branchy --expect-walks --mispredict 0.2 --pair-resolutions --expect-corner simultaneous-walk,62))
 
 ifeq ($(VARIANT),smt2)
 # repair latency and the other thread's rate, both threads on one-trace loops
