@@ -27,7 +27,7 @@ ifneq ($(shell command -v ccache),)
   export CCACHE_BASEDIR ?= $(CURDIR)
   export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
-TEST_TIMEOUT ?= 3600
+TEST_TIMEOUT ?= 1800
 MUTANT_TIMEOUT ?= 900
 
 # =============================================================================
@@ -153,7 +153,21 @@ else
   TOP_TESTS := $(filter-out $(BUILD_FREE_TESTS),$(TOP_TESTS))
 endif
 TESTS := $(strip $(UNIT_TESTS) $(TOP_TESTS) $(EXTRA_TESTS))
-TEST_RESULTS := $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(TESTS)))
+
+# Scheduling. The top-level model is built once, ahead of the suites that
+# share it. The unit testbenches run in a lane of their own at a lower
+# priority, because each of their builds compiles in parallel too, and beside
+# the model they would hold its compile back. The longest tests start first.
+UNIT_JOBS ?= 4
+FIRST_TESTS := $(TOP_LONG_SUITES) test-rename_tb
+LANE_TESTS := $(UNIT_TESTS) $(EXTRA_TESTS)
+MODEL_TESTS := $(filter-out $(HARNESS_SUITES) $(LANE_TESTS),$(TESTS))
+in_order = $(foreach name,$(FIRST_TESTS),$(filter $(name),$(1))) $(filter-out $(FIRST_TESTS),$(1))
+result_files = $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(call in_order,$(1))))
+
+TEST_RESULTS := $(call result_files,$(MODEL_TESTS)) \
+  $(if $(strip $(LANE_TESTS)),$(TEST_DIR)/unit.lane) \
+  $(call result_files,$(filter-out $(MODEL_TESTS) $(LANE_TESTS),$(TESTS)))
 
 test: FORCE
 	@rm -rf $(TEST_DIR)
@@ -161,6 +175,20 @@ test: FORCE
 	@echo "Tests of $(VARIANT): $(words $(TESTS))"
 	@$(if $(strip $(TESTS)),$(MAKE) --no-print-directory $(TEST_RESULTS),true)
 	@scripts/test_summary.sh $(TEST_DIR) $(KNOWN_ISSUES) $(TESTS)
+
+# A model that fails to build fails each of its suites, which try again
+$(TEST_DIR)/model.built:
+	@start=$$(date +%s); \
+	timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory top-locked-build > $(TEST_DIR)/model.log 2>&1; \
+	status=$$?; seconds=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ]; then note="built"; else note="not built, exit $$status"; fi; \
+	printf 'model %-40s %5d s  %s\n' "$(TOP_BIN)" "$$seconds" "$$note"
+	@touch $@
+
+$(addprefix $(TEST_DIR)/,$(addsuffix .result,$(MODEL_TESTS))): | $(TEST_DIR)/model.built
+
+$(TEST_DIR)/unit.lane: FORCE
+	@nice -n 10 $(MAKE) --no-print-directory -j $(UNIT_JOBS) $(call result_files,$(LANE_TESTS))
 
 # A test that times out or fails to build fails
 $(TEST_DIR)/%.result: FORCE

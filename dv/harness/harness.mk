@@ -204,14 +204,19 @@ $(TOP_PROGS)/%.elf: $(HARNESS_PROGS)/%.elf
 	@mkdir -p $(@D)
 	cp $< $@
 
-.PHONY: top-build top-locked-build top-progs
+.PHONY: top-build top-shared-build top-locked-build top-progs
 top-progs: $(TOP_ELFS)
 
-top-build: $(TOP_BIN) $(TOP_ELFS) $(SPIKE) $(HARNESS_BUILD)/test_ports $(HARNESS_BUILD)/test_neighborhood
+top-build: $(TOP_BIN) top-shared-build
 
+top-shared-build: $(TOP_ELFS) $(SPIKE) $(HARNESS_BUILD)/test_ports $(HARNESS_BUILD)/test_neighborhood
+
+# The model has a lock of its own, so that the two builds' models can build
+# side by side while the parts that they share build once
 top-locked-build:
 	@mkdir -p $(HARNESS_BUILD)
-	flock $(HARNESS_LOCK) $(MAKE) --no-print-directory top-build
+	flock $(HARNESS_LOCK) $(MAKE) --no-print-directory top-shared-build
+	flock $(HARNESS_BUILD)/.model-$(VARIANT).lock $(MAKE) --no-print-directory $(TOP_BIN)
 
 # Port packing against the package, without the design
 $(HARNESS_BUILD)/test_ports: $(HARNESS_DIR)/tests/test_ports.cpp $(HARNESS_DIR)/engine_ports.cpp \
