@@ -23,11 +23,14 @@ build-rename_tb:
 	verilator $(rename_tb_flags) -Mdir $(rename_tb_build)/obj -o tb_rename $(rename_tb_sources) \
 		> $(rename_tb_build)/build.log 2>&1 || (tail -40 $(rename_tb_build)/build.log; exit 1)
 
-# Every seed runs; the target fails when any of them does
+# Every seed runs, side by side; the target fails when any of them does
 test-rename_tb: build-rename_tb
-	@status=0; for seed in $(rename_tb_seeds); do \
+	@rm -f $(rename_tb_build)/run_*.status; for seed in $(rename_tb_seeds); do \
 		(cd $(rename_tb_build) && ./obj/tb_rename +verilator+rand+reset+2 +verilator+seed+$$seed \
-			+seed=$$seed > run_$$seed.log 2>&1); result=$$?; \
+			+seed=$$seed > run_$$seed.log 2>&1; echo $$? > run_$$seed.status) & \
+	done; wait; \
+	status=0; for seed in $(rename_tb_seeds); do \
+		result=$$(cat $(rename_tb_build)/run_$$seed.status 2>/dev/null || echo 1); \
 		grep -E "^(PASS|FAIL)" $(rename_tb_build)/run_$$seed.log || echo "FAIL tb_rename: no result (seed $$seed)"; \
 		if [ $$result -ne 0 ] || ! grep -q "^PASS" $(rename_tb_build)/run_$$seed.log; then \
 			grep -E "^(ERROR|errors|throughput)" $(rename_tb_build)/run_$$seed.log | head -40; status=1; fi; \
