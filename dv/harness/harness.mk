@@ -27,7 +27,7 @@ LOOP_BODIES     := 5 9 13 16 24
 C_PROGRAMS      := qsort sha fp branchy chase longmix
 ASM_PROGRAMS    := trap fencei rvc farjump branch3 indirect chains shadow trapmid firstexit asid fencefill \
                    repairloop
-BRANCHY_STEPS   := 700
+BRANCHY_STEPS   := 700 1000
 LONGMIX_ROUNDS  := 1
 REPAIR_PASSES   := 3000
 HARNESS_ELFS    := $(addprefix $(HARNESS_PROGS)/,$(addsuffix .elf,$(C_PROGRAMS) $(ASM_PROGRAMS))) \
