@@ -21,8 +21,8 @@ P := prog
 TOP_SUITES :=
 
 # the longest suites, started first
-TOP_LONG_SUITES := top-recovery-long-2 top-recovery-walk top-branchy top-recovery-long-1 \
-                   top-corner-simultaneous-walk
+TOP_LONG_SUITES := top-corner-simultaneous-walk top-recovery-random-9 top-recovery-walk top-branchy \
+                   top-recovery-long-1 top-recovery-long-2 top-recovery-random-4 top-caps
 
 # -----------------------------------------------------------------------------
 # Both builds
