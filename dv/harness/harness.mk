@@ -185,10 +185,13 @@ TOP_DEFINES      := $(if $(filter lite,$(VARIANT)),-DDSC_LITE)
 TOP_PROGS        := prog
 TOP_ELFS         := $(patsubst $(HARNESS_PROGS)/%,$(TOP_PROGS)/%,$(HARNESS_ELFS))
 
+# The model compiles at -O1 and its construction code at -O0, because -O2
+# took about four times the compile for a few percent of simulation speed.
+# CFLAGS hold no level of their own, which would override these.
 TOP_VFLAGS       := --cc --exe --build -j $(NPROC) --assert -O2 --x-assign unique --x-initial unique \
                     -Wno-fatal -Wno-lint -Wno-style --top-module dsc_top -Mdir $(TOP_OBJ) -o Vdsc_top \
-                    -CFLAGS "-std=c++17 -O2 -I$(abspath $(HARNESS_DIR)) -I$(abspath include) $(TOP_DEFINES)" \
-                    -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+                    -CFLAGS "-std=c++17 -I$(abspath $(HARNESS_DIR)) -I$(abspath include) $(TOP_DEFINES)" \
+                    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 $(TOP_BIN): $(RTL_FILES) $(CHK_FILES) $(TOP_RTL) $(addprefix $(HARNESS_DIR)/,$(TOP_CPP)) \
             $(wildcard $(HARNESS_DIR)/*.h) include/dsc_regs.h $(TOP_FLIST) $(CHK_FLIST)
