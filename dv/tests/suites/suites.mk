@@ -21,8 +21,9 @@ P := prog
 TOP_SUITES :=
 
 # the longest suites, started first
-TOP_LONG_SUITES := top-corner-simultaneous-walk top-recovery-random-9 top-recovery-walk top-branchy \
-                   top-recovery-long-1 top-recovery-long-2 top-recovery-random-4 top-caps
+TOP_LONG_SUITES := top-corner-simultaneous-walk top-recovery-long-1 top-replay-branch top-recovery-random-9 \
+                   top-recovery-walk top-recovery-long-2 top-random-2 top-branchy top-slow-decode \
+                   top-recovery-random-4 top-caps top-replay-chase top-replay-random-5
 
 # -----------------------------------------------------------------------------
 # Both builds
