@@ -121,7 +121,8 @@ recovery-random-1 to -9   Random harness timing with stalls, wrong-path rates
                           from 0.02 to 0.25, every test program, random initial
                           state
 recovery-long-1, -2       Long programs on both threads (longmix runs about
-                          350,000 instructions), for more than 200,000 cycles
+                          350,000 instructions, one round of it about 40,000),
+                          for more than 200,000 cycles
 recovery-walk             Checkpoint exhaustion with resolutions held, walks
                           counted (none fails) and sampled, the walk rate and
                           each sample's walk cycles against the specification
@@ -361,13 +362,32 @@ missed target and every feature not yet built.
 8 Continuous Integration
 =========================
 
-``.ci/run`` installs what the tests use, then runs lint, elab and test of both
-builds and the mutants. The time of each step was measured by one run of
-``.ci/run`` on a clean clone on an 8-core machine, while other builds ran beside
-it, as the following table shows. That run took the unit testbenches and the
-harness's own tests in both builds, which ``make test`` now runs with the full
-build only, and it was stopped in the lite build's tests, so the last two
-steps were not measured there.
+``.ci/run`` installs what the tests use, then runs lint and elab of both
+builds, the tests of both builds, and the mutants. A step counts the ``PASS``
+and ``FAIL`` lines it prints, or the closing count of ``make test``, and a step
+that exits with an error but counts no failure adds one. The tests of the two
+builds run side by side as two ``make test`` runs, so that each uses the cores
+that the other leaves idle. Their logs are shown and counted one after the
+other once both have ended.
+
+Within ``make test`` the top-level model is built once, before the suites that
+share it start. Each build's model has a lock of its own, so the two models
+can compile at the same time. The unit testbenches run in a lane of their own,
+``UNIT_JOBS`` (4) at a time at nice 10, because each of their builds compiles
+in parallel too and would otherwise hold the model's compile back. The suites
+of ``TOP_LONG_SUITES`` and ``test-rename_tb`` start first. A test fails as
+timed out after ``TEST_TIMEOUT`` (1,800 s), and a top-level run fails at
+1,000,000 cycles.
+
+8.1 Step Times
+--------------
+
+The last full run of ``.ci/run`` took 4,715 s on a clean clone with an empty
+home folder and 8 cores, of which the mutants took about 195 s. The times of
+the other steps below come from an earlier run of ``.ci/run`` on the same
+kind of machine while other builds ran beside it. ``.ci/run`` has not been run
+since the changes of sections 8.2 to 8.4, so no step time after them is
+measured.
 
 ===========  ==========  ====================================================
 Step         Time (s)    Note
@@ -377,13 +397,86 @@ lint-smt2            43
 elab-smt2            10
 lint-lite            37
 elab-lite             8
-test-smt2         2,469  Top-level model build about 10 minutes of it; the
-                         longest suites run over a million cycles
-test-lite             -  Not measured
-mutants               -  Not measured; the same 30 rows ran apart with
-                         29 killed and 1 waived
+test-smt2         2,469  Earlier run, with the top-level suites of over a
+                         million cycles
+test-lite             -  Not measured by step; together with test-smt2
+                         about 4,400 s of the last run
+mutants            ~195  Last run
 ===========  ==========  ====================================================
 
-The aim of ten minutes for lint, elab and test is missed, mostly by the
-top-level model builds and the four suites of over a million cycles
-(recovery-walk, branchy, corner-simultaneous-walk and recovery-long-2).
+The aim of ten minutes for lint, elab and test, and the aim of half an hour
+once coverage, formal and mutants join, are both missed by the last measured
+run.
+
+8.2 Top-Level Suites
+--------------------
+
+The suites that hold resolutions back under ``--branchy`` ran for a million
+cycles or more. They now run shorter builds of the same programs, whose length
+is set by a define (``branchy-700.elf`` is ``branchy.c`` with 700 steps,
+``longmix-1.elf`` is one round of ``longmix.c`` and ``repairloop-3000.elf`` is
+3,000 passes of ``repairloop.S``). Each run still ends with both programs
+finished and checked against Spike, and still counts its walks or corner
+events and fails on none. The changed suites are given in the following
+table. The cycles before are those of the last full run of ``.ci/run``. The
+cycles after were measured by one run each of ``make top-<suite>``, and the
+CPU time of the smt2 run by ``time`` on a machine that other builds shared.
+
+=========================  ====================  ==========  ==========  =====  ==========  ===========================
+Suite                      Programs              Before      smt2        CPU s  lite        Events, smt2 and lite
+=========================  ====================  ==========  ==========  =====  ==========  ===========================
+corner-simultaneous-walk   branchy-1000, twice   ~1,000,000     487,428    166     501,591  3 and 9 pairs mid-walk
+recovery-walk              branchy-700, loop9    ~1,200,000     289,825    105     278,247  21 and 36 walks, 20 and 35
+                                                                                            sampled
+branchy                    branchy-700, loop9    ~1,150,000     269,799     98     276,795  14 and 21 walks
+recovery-long-1            longmix, twice           231,306     231,306    127     304,494  Unchanged
+recovery-long-2            longmix-1,            ~2,000,000     228,304    103           -  27 walks
+                           repairloop-3000
+=========================  ====================  ==========  ==========  =====  ==========  ===========================
+
+Pairs of mispredicts with one thread mid-walk are rare, so
+corner-simultaneous-walk keeps 1,000 steps. With 700 steps the lite build
+reached only one such pair. Both long recovery runs stay above 200,000 cycles.
+The longest of the unchanged suites is recovery-random-9 (337,081 cycles).
+The 54 single-run suites of the smt2 build together ran about 5.0 million
+cycles in about 2,200 CPU seconds, 2,000 to 2,900 cycles per CPU second.
+
+8.3 Model Builds
+----------------
+
+The top-level model of the smt2 build was built alone with
+``make obj_smt2/Vdsc_top NPROC=3`` through the build slots, without ccache as
+in a clean clone, while other builds shared the machine. Each compile was
+timed by ``time`` as the compiler launcher. The CPU times are given in the
+following table.
+
+==========================  ===========  ===========  ==========  ==============
+Compile levels              Verilation   Compile      Total       Largest file
+                            (CPU s)      (CPU s)      (CPU s)     (CPU s)
+==========================  ===========  ===========  ==========  ==============
+-O2 (before)                         63        1,560       1,623  over 460
+-O1, construction at -O0             58          365         425        41
+==========================  ===========  ===========  ==========  ==============
+
+Before, ``-O2`` in the model's CFLAGS followed ``OPT_SLOW`` and overrode it,
+so every file was compiled at -O2. The first row had three compile groups
+(``NPROC=3``), the second eight, as at 8 jobs in CI. Four suites run side by
+side with both models took 180.2 CPU seconds with -O1 against 171.5 with -O2
+(5% more, from 1% in comparators to 13% in qsort-sha), with the same cycles and
+results. Since a model's compile saves about 1,200 CPU seconds and all its
+suites together take about 2,200, -O1 lowers the total, and it is kept. Split
+options (``--output-split``, ``--output-groups``) were left at Verilator's
+defaults, which make one group per build job. Variable tracking needs -g,
+which the model does not use, and ``--x-assign`` was not measured.
+
+8.4 Rename Testbench
+--------------------
+
+``test-rename_tb`` verilates 2.1 MB of source into 145 MB of C++, because
+every call of its cycle tasks is inlined into the test sequence, and Verilator
+cannot keep them apart since they use the testbench's own variables. Its four
+compile groups take about 112 CPU seconds each at -O0 and verilation 77, and
+each of its four seeds runs for 72 to 87 CPU seconds. The seeds now run side
+by side, so the run takes one seed's time rather than four (481 s against
+1,020 s one after the other, both on the shared machine). The build is
+unchanged, and it would shrink only with one call site for the cycle task.
