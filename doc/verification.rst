@@ -444,30 +444,38 @@ cycles in about 2,200 CPU seconds, 2,000 to 2,900 cycles per CPU second.
 8.3 Model Builds
 ----------------
 
-The top-level model of the smt2 build was built alone with
-``make obj_smt2/Vdsc_top NPROC=3`` through the build slots, without ccache as
-in a clean clone, while other builds shared the machine. Each compile was
-timed by ``time`` as the compiler launcher. The CPU times are given in the
-following table.
+Each top-level model was built alone with ``make obj_<variant>/Vdsc_top``
+through the build slots, without ccache as in a clean clone, while other
+builds shared the machine. The whole build was timed by ``time``, and in the
+-O1 builds each compile too, with ``time`` as the compiler launcher. The
+results are given in the following table. Wall times depend on the load of
+the shared machine, and CPU times much less.
 
-==========================  ===========  ===========  ==========  ==============
-Compile levels              Verilation   Compile      Total       Largest file
-                            (CPU s)      (CPU s)      (CPU s)     (CPU s)
-==========================  ===========  ===========  ==========  ==============
--O2 (before)                         63        1,560       1,623  over 460
--O1, construction at -O0             58          365         425        41
-==========================  ===========  ===========  ==========  ==============
+=====  ======================  ====  ==========  =======  =======  ========  ========
+Build  Compile levels          Jobs  Verilation  Compile  Total    Largest   Wall
+                                     (CPU s)     (CPU s)  (CPU s)  (CPU s)   (s)
+=====  ======================  ====  ==========  =======  =======  ========  ========
+smt2   -O2 (before)               3          63    1,560    1,623  over 460     1,745
+smt2   -O1, construction -O0      8          58      365      425        41         -
+lite   -O2 (before)               4          54        -        -         -       459
+lite   -O1, construction -O0      3          43      303      347        71       161
+=====  ======================  ====  ==========  =======  =======  ========  ========
 
 Before, ``-O2`` in the model's CFLAGS followed ``OPT_SLOW`` and overrode it,
-so every file was compiled at -O2. The first row had three compile groups
-(``NPROC=3``), the second eight, as at 8 jobs in CI. Four suites run side by
-side with both models took 180.2 CPU seconds with -O1 against 171.5 with -O2
-(5% more, from 1% in comparators to 13% in qsort-sha), with the same cycles and
-results. Since a model's compile saves about 1,200 CPU seconds and all its
-suites together take about 2,200, -O1 lowers the total, and it is kept. Split
-options (``--output-split``, ``--output-groups``) were left at Verilator's
-defaults, which make one group per build job. Variable tracking needs -g,
-which the model does not use, and ``--x-assign`` was not measured.
+so every file was compiled at -O2. The second row was built with eight
+compile groups, as at 8 jobs in CI, on a machine so loaded that its wall time
+says nothing. The third row is a lite model of the same sources built
+beforehand for other tests, at a lower load and with ccache available, of
+which only the verilation and wall time are known. Simulation was compared by running suites with both models side by
+side. In the smt2 build four suites took 180.2 CPU seconds with -O1 against
+171.5 with -O2 (5% more, from 1% in comparators to 13% in qsort-sha), and in
+the lite build branchy and qsort-sha took 118 against 128, with the same
+cycles and results in every run. Since a model's compile saves about 1,200 CPU
+seconds and all its suites together take about 2,200, -O1 lowers the total,
+and it is kept. Split options (``--output-split``, ``--output-groups``) were
+left at Verilator's defaults, which make one group per build job. Variable
+tracking needs -g, which the model does not use, and ``--x-assign`` was not
+measured.
 
 8.4 Rename Testbench
 --------------------
