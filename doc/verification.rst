@@ -456,15 +456,16 @@ Build  Compile levels          Jobs  Verilation  Compile  Total    Largest   Wal
                                      (CPU s)     (CPU s)  (CPU s)  (CPU s)   (s)
 =====  ======================  ====  ==========  =======  =======  ========  ========
 smt2   -O2 (before)               3          63    1,560    1,623  over 460     1,745
+smt2   -O1, construction -O0      3          44      323      369        85       203
 smt2   -O1, construction -O0      8          58      365      425        41         -
 lite   -O2 (before)               4          54        -        -         -       459
 lite   -O1, construction -O0      3          43      303      347        71       161
 =====  ======================  ====  ==========  =======  =======  ========  ========
 
 Before, ``-O2`` in the model's CFLAGS followed ``OPT_SLOW`` and overrode it,
-so every file was compiled at -O2. The second row was built with eight
+so every file was compiled at -O2. The third row was built with eight
 compile groups, as at 8 jobs in CI, on a machine so loaded that its wall time
-says nothing. The third row is a lite model of the same sources built
+says nothing. The fourth row is a lite model of the same sources built
 beforehand for other tests, at a lower load and with ccache available, of
 which only the verilation and wall time are known. Simulation was compared by running suites with both models side by
 side. In the smt2 build four suites took 180.2 CPU seconds with -O1 against
