@@ -27,8 +27,14 @@ LOOP_BODIES     := 5 9 13 16 24
 C_PROGRAMS      := qsort sha fp branchy chase longmix
 ASM_PROGRAMS    := trap fencei rvc farjump branch3 indirect chains shadow trapmid firstexit asid fencefill robfill \
                    repairloop
+BRANCHY_STEPS   := 700 1000
+LONGMIX_ROUNDS  := 1
+REPAIR_PASSES   := 3000
 HARNESS_ELFS    := $(addprefix $(HARNESS_PROGS)/,$(addsuffix .elf,$(C_PROGRAMS) $(ASM_PROGRAMS))) \
-                   $(foreach body,$(LOOP_BODIES),$(HARNESS_PROGS)/loop$(body).elf)
+                   $(foreach body,$(LOOP_BODIES),$(HARNESS_PROGS)/loop$(body).elf) \
+                   $(foreach steps,$(BRANCHY_STEPS),$(HARNESS_PROGS)/branchy-$(steps).elf) \
+                   $(foreach rounds,$(LONGMIX_ROUNDS),$(HARNESS_PROGS)/longmix-$(rounds).elf) \
+                   $(foreach passes,$(REPAIR_PASSES),$(HARNESS_PROGS)/repairloop-$(passes).elf)
 
 $(HARNESS_PROGS)/%.elf: $(CASES_DIR)/%.c $(RISCV_COMMON)
 	@mkdir -p $(@D)
@@ -41,6 +47,19 @@ $(HARNESS_PROGS)/%.elf: $(CASES_DIR)/%.S $(RISCV_COMMON)
 $(HARNESS_PROGS)/loop%.elf: $(CASES_DIR)/loop.S $(RISCV_COMMON)
 	@mkdir -p $(@D)
 	$(RISCV_CC) $(RISCV_CFLAGS) -DBODY=$* $(RISCV_LDFLAGS) $(RISCV_CRT0) $< -o $@
+
+# Shorter runs of the same programs, for the suites that hold resolutions back
+$(HARNESS_PROGS)/branchy-%.elf: $(CASES_DIR)/branchy.c $(RISCV_COMMON)
+	@mkdir -p $(@D)
+	$(RISCV_CC) $(RISCV_CFLAGS) -DSTEPS=$* $(RISCV_LDFLAGS) $(RISCV_CRT0) $< -o $@ -lgcc
+
+$(HARNESS_PROGS)/longmix-%.elf: $(CASES_DIR)/longmix.c $(RISCV_COMMON)
+	@mkdir -p $(@D)
+	$(RISCV_CC) $(RISCV_CFLAGS) -DROUNDS=$* $(RISCV_LDFLAGS) $(RISCV_CRT0) $< -o $@ -lgcc
+
+$(HARNESS_PROGS)/repairloop-%.elf: $(CASES_DIR)/repairloop.S $(RISCV_COMMON)
+	@mkdir -p $(@D)
+	$(RISCV_CC) $(RISCV_CFLAGS) -DPASSES=$* $(RISCV_LDFLAGS) $(RISCV_CRT0) $< -o $@
 
 .PHONY: harness-progs
 harness-progs: $(HARNESS_ELFS)
@@ -166,10 +185,13 @@ TOP_DEFINES      := $(if $(filter lite,$(VARIANT)),-DDSC_LITE)
 TOP_PROGS        := prog
 TOP_ELFS         := $(patsubst $(HARNESS_PROGS)/%,$(TOP_PROGS)/%,$(HARNESS_ELFS))
 
+# The model compiles at -O1 and its construction code at -O0, because -O2
+# took about four times the compile for a few percent of simulation speed.
+# CFLAGS hold no level of their own, which would override these.
 TOP_VFLAGS       := --cc --exe --build -j $(NPROC) --assert -O2 --x-assign unique --x-initial unique \
                     -Wno-fatal -Wno-lint -Wno-style --top-module dsc_top -Mdir $(TOP_OBJ) -o Vdsc_top \
-                    -CFLAGS "-std=c++17 -O2 -I$(abspath $(HARNESS_DIR)) -I$(abspath include) $(TOP_DEFINES)" \
-                    -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+                    -CFLAGS "-std=c++17 -I$(abspath $(HARNESS_DIR)) -I$(abspath include) $(TOP_DEFINES)" \
+                    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 $(TOP_BIN): $(RTL_FILES) $(CHK_FILES) $(TOP_RTL) $(addprefix $(HARNESS_DIR)/,$(TOP_CPP)) \
             $(wildcard $(HARNESS_DIR)/*.h) include/dsc_regs.h $(TOP_FLIST) $(CHK_FLIST)
@@ -185,14 +207,19 @@ $(TOP_PROGS)/%.elf: $(HARNESS_PROGS)/%.elf
 	@mkdir -p $(@D)
 	cp $< $@
 
-.PHONY: top-build top-locked-build top-progs
+.PHONY: top-build top-shared-build top-locked-build top-progs
 top-progs: $(TOP_ELFS)
 
-top-build: $(TOP_BIN) $(TOP_ELFS) $(SPIKE) $(HARNESS_BUILD)/test_ports $(HARNESS_BUILD)/test_neighborhood
+top-build: $(TOP_BIN) top-shared-build
 
+top-shared-build: $(TOP_ELFS) $(SPIKE) $(HARNESS_BUILD)/test_ports $(HARNESS_BUILD)/test_neighborhood
+
+# The model has a lock of its own, so that the two builds' models can build
+# side by side while the parts that they share build once
 top-locked-build:
 	@mkdir -p $(HARNESS_BUILD)
-	flock $(HARNESS_LOCK) $(MAKE) --no-print-directory top-build
+	flock $(HARNESS_LOCK) $(MAKE) --no-print-directory top-shared-build
+	flock $(HARNESS_BUILD)/.model-$(VARIANT).lock $(MAKE) --no-print-directory $(TOP_BIN)
 
 # Port packing against the package, without the design
 $(HARNESS_BUILD)/test_ports: $(HARNESS_DIR)/tests/test_ports.cpp $(HARNESS_DIR)/engine_ports.cpp \
