@@ -140,6 +140,12 @@ void Neighborhood::measure_window(const PinsIn &in, const PinsOut &out) {
   if (in.dec_valid[0] && in.dec_thread < NumThreads && out.dec_ready[in.dec_thread]) {
     window_.decode_groups[in.dec_thread]++;
   }
+  for (int p = 0; p < NumIssuePorts; p++) {
+    if (!out.iss_valid[p]) continue;
+    Fu fu = out.iss[p].uop.fu;
+    window_.issues++;
+    if (fu == Fu::Br || fu == Fu::Jal || fu == Fu::Jalr) window_.control_issues++;
+  }
   window_.occupancy_sum += occupancy_;
   window_.occupancy_peak = std::max(window_.occupancy_peak, occupancy_);
 }
@@ -239,6 +245,10 @@ void Neighborhood::report_counters() {
                       decode_enabled[1], window_.cycles));
   block.count("decode groups taken", decode_groups,
               options_.expect_no_decode ? "target 0 in the window" : "in the window");
+  block.figure("uops issued per cycle", ratio(window_.issues, window_.cycles), 3,
+               "in the window, cancelled issues included");
+  block.figure("control transfers issued per cycle", ratio(window_.control_issues, window_.cycles), 3,
+               "in the window, at most 1 on the branch port");
   block.figure("scheduler entries held", occupancy, 1,
                format("at least, of %u on average (%.1f%%), peak %u", SchedEntries,
                       100.0 * occupancy / SchedEntries, window_.occupancy_peak));

@@ -531,6 +531,8 @@ class Neighborhood {
     uint64_t cycles = 0;
     std::array<uint64_t, NumThreads> decode_enabled{};
     std::array<uint64_t, NumThreads> decode_groups{};
+    uint64_t issues = 0;
+    uint64_t control_issues = 0;
     uint64_t occupancy_sum = 0;
     unsigned occupancy_peak = 0;
   };
