@@ -52,9 +52,15 @@
 # waits a divide latency. Its dependents wait in the four banks in proportion
 # to their sizes, one of them on both operands, while eleven uops need nothing
 # from the chains and keep the wakeup buses driven.
+# The integer divisor is made from the pass's FP quotient (0.5 converted
+# toward zero gives 0, ORed into s3) to tie the two chains together. Left
+# apart, the integer chain settled about three passes ahead of the FP chain on
+# the decode path, and its dependents no longer waited.
   .macro pass
   fdiv.d f0, f0, f1
-  div s2, s2, s3
+  fcvt.l.d t4, f0, rtz
+  or t5, s3, t4
+  div s2, s2, t5
   fadd.d f4, f0, f3
   fmul.d f5, f0, f3
   add s4, s2, a2
