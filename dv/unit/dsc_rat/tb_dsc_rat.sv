@@ -82,6 +82,7 @@ module tb_dsc_rat;
 
   work_item work[NumThreads][$];
   bit line_parity[NumThreads];
+  int reused_livein_bundles = 0;
   int fetch_counter;
 
   // Register pools small enough to make chains and reuse common
@@ -851,6 +852,20 @@ module tb_dsc_rat;
         fail($sformatf(
              "map_reads %0d, model %0d", events.map_reads[bundle_thread], trace ? first_uses : 0));
       end
+
+      // Later bundles of a trace that use its live-ins without a map read
+      if (trace && first_uses == 0 && events.map_reads[bundle_thread] == 4'd0) begin
+        bit reused;
+        reused = 1'b0;
+        for (int l = 0; l < count; l++) begin
+          for (int s = 0; s < NumSrcs; s++) begin
+            reused = reused || lanes[l].lane.tsrc[s].kind == SrcLiveIn;
+          end
+        end
+        if (reused) begin
+          reused_livein_bundles++;
+        end
+      end
     end
     for (int t = 0; t < NumThreads; t++) begin
       repair_second[t] = 1'b0;
@@ -1131,6 +1146,33 @@ module tb_dsc_rat;
     run_cycles(8);
   endtask
 
+  // One 16-uop line whose every uop reads the same two live-ins: only the
+  // first bundle reads the map, the later ones take the trace record
+  task automatic directed_livein_reuse();
+    work_item item;
+    int earlier;
+    settle();
+    earlier = reused_livein_bundles;
+    item = new();
+    item.is_trace = 1'b1;
+    item.count = TraceSlots;
+    for (int i = 0; i < item.count; i++) begin
+      item.lanes[i] = make_lane(alu(10 + i % 4, 1, 2));
+      item.lanes[i].lane.slot = slot_idx_t'(i);
+      item.lanes[i].lane.line = line_parity[1];
+      item.lanes[i].lane.trace_start = (i == 0);
+      item.lanes[i].lane.trace_end = (i == item.count - 1);
+    end
+    line_parity[1] = !line_parity[1];
+    encode_line(item);
+    work[1].push_back(item);
+    run_cycles(24);
+    if (reused_livein_bundles - earlier < 2) begin
+      fail($sformatf(
+           "%0d later bundles without map reads, expected 2", reused_livein_bundles - earlier));
+    end
+  endtask
+
   // Six uops a cycle from one thread while its queue holds them
   task automatic throughput();
     int cycles;
@@ -1190,6 +1232,7 @@ module tb_dsc_rat;
 
     directed_chains();
     directed_line_boundary();
+    directed_livein_reuse();
     thread_enable = '{1'b1, 1'b1};
 
     run_cycles(3000);
