@@ -126,6 +126,7 @@ module dsc_tsel
       .select_valid (select_valid),
       .select_thread(pick),
       .tail_drop    (flush_if.valid),
+      .squash       (flush_if.valid | rename_hold),
       .avail_if     (avail_if),
       .ctrl_if      (ctrl_if),
       .fits         (fits),

@@ -20,6 +20,9 @@ module dsc_tsel_reserve
     // Threads whose open tail row dispatch closes this cycle
     input logic [NumThreads-1:0] tail_drop,
 
+    // Threads whose bundles in R1 to R3 are squashed this cycle
+    input logic [NumThreads-1:0] squash,
+
     dsc_avail_if.tsel avail_if,
     dsc_ctrl_if.unit  ctrl_if,
 
@@ -56,14 +59,6 @@ module dsc_tsel_reserve
   logic    [InFlightStages-1:0] stage_valid;
   flight_t                      stage       [1:InFlightStages-1];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage_valid <= '0;
-    end else begin
-      stage_valid <= {stage_valid[InFlightStages-2:0], select_valid};
-    end
-  end
-
   // Both candidates' needs are registered and R1 keeps the thread, so the
   // select reaches no wide mux here
   bundle_need_t [NumThreads-1:0] entered;
@@ -77,6 +72,24 @@ module dsc_tsel_reserve
 
   assign front_record = '{thread: entered_thread, need: entered[entered_thread]};
 
+  // A squashed bundle leaves the counts at the next edge. A repair's first
+  // correct-path bundle is picked in repair cycle 1, and the dead bundles of
+  // its wrong path would otherwise still hold its bank room and caps.
+  logic [InFlightStages-1:0] stage_live;
+
+  assign stage_live[0] = stage_valid[0] && !squash[front_record.thread];
+  for (genvar s = 1; s < InFlightStages; s++) begin : g_live
+    assign stage_live[s] = stage_valid[s] && !squash[stage[s].thread];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_live[InFlightStages-2:0], select_valid};
+    end
+  end
+
   always_ff @(posedge clk) begin
     stage[1] <= front_record;
     for (int s = 2; s < InFlightStages; s++) begin
@@ -87,7 +100,8 @@ module dsc_tsel_reserve
   // Sums per thread over R2, R3 and D, kept in registers. The bundle in R1 is
   // added from its stage record, so that the selected bundle reaches no adder
   // in its select cycle. Tags are popped in R1, so only the bundle in R1
-  // counts for them.
+  // counts for them. A squash empties the sums of its thread, because every
+  // bundle that stays counted is squashed with it or leaves D.
   amount_t [NumThreads-1:0] held_uops;
   amount_t [NumThreads-1:0] held_muldiv;
   amount_t [NumThreads-1:0] held_control;
@@ -117,14 +131,25 @@ module dsc_tsel_reserve
         enter = (stage_valid[0] && (front_record.thread == thread_t'(t))) ? front_record.need : '0;
         leave = (stage_valid[InFlightStages-1] && (stage[InFlightStages-1].thread == thread_t'(t)))
             ? stage[InFlightStages-1].need : '0;
-        held_uops[t]    <= held_uops[t] + amount_t'(enter.uops) - amount_t'(leave.uops);
-        held_muldiv[t]  <= held_muldiv[t] + amount_t'(enter.muldiv) - amount_t'(leave.muldiv);
-        held_control[t] <= held_control[t] + amount_t'(enter.control) - amount_t'(leave.control);
-        held_alu[t]     <= held_alu[t] + amount_t'(enter.alu) - amount_t'(leave.alu);
-        held_memory[t]  <= held_memory[t] + amount_t'(enter.memory) - amount_t'(leave.memory);
-        held_fpu[t]     <= held_fpu[t] + amount_t'(enter.fpu) - amount_t'(leave.fpu);
-        held_loads[t]   <= held_loads[t] + amount_t'(enter.loads) - amount_t'(leave.loads);
-        held_stores[t]  <= held_stores[t] + amount_t'(enter.stores) - amount_t'(leave.stores);
+        if (squash[t]) begin
+          held_uops[t]    <= '0;
+          held_muldiv[t]  <= '0;
+          held_control[t] <= '0;
+          held_alu[t]     <= '0;
+          held_memory[t]  <= '0;
+          held_fpu[t]     <= '0;
+          held_loads[t]   <= '0;
+          held_stores[t]  <= '0;
+        end else begin
+          held_uops[t]    <= held_uops[t] + amount_t'(enter.uops) - amount_t'(leave.uops);
+          held_muldiv[t]  <= held_muldiv[t] + amount_t'(enter.muldiv) - amount_t'(leave.muldiv);
+          held_control[t] <= held_control[t] + amount_t'(enter.control) - amount_t'(leave.control);
+          held_alu[t]     <= held_alu[t] + amount_t'(enter.alu) - amount_t'(leave.alu);
+          held_memory[t]  <= held_memory[t] + amount_t'(enter.memory) - amount_t'(leave.memory);
+          held_fpu[t]     <= held_fpu[t] + amount_t'(enter.fpu) - amount_t'(leave.fpu);
+          held_loads[t]   <= held_loads[t] + amount_t'(enter.loads) - amount_t'(leave.loads);
+          held_stores[t]  <= held_stores[t] + amount_t'(enter.stores) - amount_t'(leave.stores);
+        end
       end
     end
   end

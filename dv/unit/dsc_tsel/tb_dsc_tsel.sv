@@ -97,8 +97,10 @@ module tb_dsc_tsel;
     int uops, int_dsts, fp_dsts, muldiv, control, alu, memory, fpu, loads, stores;
   } need_t;
 
+  // A squashed bundle stays in the pipe, dead, until it would leave D
   typedef struct {
     bit    valid;
+    bit    dead;
     int    thread;
     need_t need;
   } flight_t;
@@ -123,6 +125,7 @@ module tb_dsc_tsel;
   int n_bundles, n_uops, n_cross, n_livein_stop, n_prio, n_bypass, n_decode;
   int n_flush_pick;
   int n_tail_cut;
+  int n_dead_fit;
   int n_uops_thread[NumThreads];
 
   function automatic bundle_lane_t trace_lane(item_t it, int s);
@@ -204,9 +207,10 @@ module tb_dsc_tsel;
     return (cap < floor) ? floor : cap;
   endfunction
 
-  // The whole bundle must be covered, counting the bundles in R1 to D and, for
-  // tags, the bundle in R1
-  function automatic bit fits(int t, need_t n);
+  // The whole bundle must be covered, counting the live bundles in R1 to D
+  // and, for tags, the bundle in R1. With with_dead set the squashed bundles
+  // count as well, which only the repair case reads.
+  function automatic bit fits(int t, need_t n, bit with_dead = 0);
     int o = 1 - t;
     need_t own, other;
     int r1_int, r1_fp, rows_own, rows_other, rows_open, tail_own, f0, f1;
@@ -215,7 +219,7 @@ module tb_dsc_tsel;
     r1_int = 0;
     r1_fp = 0;
     for (int s = 0; s < 4; s++) begin
-      if (!m_flight[s].valid) continue;
+      if (!m_flight[s].valid || (m_flight[s].dead && !with_dead)) continue;
       if (m_flight[s].thread == t) begin
         own.uops += m_flight[s].need.uops;
         own.muldiv += m_flight[s].need.muldiv;
@@ -268,7 +272,7 @@ module tb_dsc_tsel;
 
   function automatic int occupancy(int t);
     int occ = int'(avail_if.sched_used[t]);
-    for (int s = 0; s < 4; s++) if (m_flight[s].valid && m_flight[s].thread == t)
+    for (int s = 0; s < 4; s++) if (m_flight[s].valid && !m_flight[s].dead && m_flight[s].thread == t)
       occ += m_flight[s].need.uops;
     return occ;
   endfunction
@@ -395,9 +399,19 @@ module tb_dsc_tsel;
       else if (!ctrl_if.policy_rr && occupancy(0) != occupancy(1))
         pick = (occupancy(1) < occupancy(0)) ? 1 : 0;
 
-      // Step
+      // A repairing thread picked in its partial flush cycle that its dead
+      // bundles would have kept out
+      if (sel && flush_if.valid[pick] && !flush_if.all[pick] && !fits(pick, need[pick], 1))
+        n_dead_fit++;
+
+      // Step: a flush or the rename hold squashes the thread's bundles in R1 to R3
+      for (int s = 0; s < 3; s++) begin
+        if (m_flight[s].valid && (flush_if.valid[m_flight[s].thread] || rename_hold[m_flight[s].thread]))
+          m_flight[s].dead = 1;
+      end
       for (int s = 3; s > 0; s--) m_flight[s] = m_flight[s-1];
       m_flight[0].valid = sel;
+      m_flight[0].dead = 0;
       m_bvalid = sel;
       if (sel) begin
         automatic int t = pick;
@@ -629,6 +643,8 @@ module tb_dsc_tsel;
       stim_cut[t] = redirect[t];
       stim_cut_age[t] = resolve_if.res[t].age + age_t'(1);
     end
+    // The rename hold rises with an accepted mispredict, as the checkpoints raise it
+    rename_hold = rename_hold | redirect;
     #1;
     for (int t = 0; t < NumThreads; t++) begin
       bit f2_line;
@@ -824,6 +840,28 @@ module tb_dsc_tsel;
     drain();
   endtask
 
+  // A repairing thread whose squashed bundles would fill its bank room is
+  // still picked in the cycle of its partial flush, since they no longer count
+  task automatic case_repair_dead_bundles();
+    int dead_fits;
+    trace_mode = 2'b01;
+    decode_mode = 2'b00;
+    line_len_min = 16;
+    line_len_max = 16;
+    live_max = 1;
+    request_rate = 100;
+    resolve_rate = 30;
+    set_avail(1);
+    avail_if.bank_free[0][0] = 5'd8;
+    avail_if.bank_free[1][0] = 5'd8;
+    dead_fits = n_dead_fit;
+    run(3000);
+    resolve_rate = 0;
+    if (n_dead_fit == dead_fits) fail("no repair pick that squashed bundles would have refused");
+    set_avail(1);
+    drain();
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -854,6 +892,7 @@ module tb_dsc_tsel;
     case_repair_priority();
     case_minimum_caps();
     case_flush_tail();
+    case_repair_dead_bundles();
 
     // Random mixes
     for (int phase = 0; phase < 8; phase++) begin
@@ -908,9 +947,9 @@ module tb_dsc_tsel;
     resolve_rate = 0;
     drain();
 
-    $display("tb_dsc_tsel: %0d bundles, %0d uops (%0d/%0d), %0d across lines, %0d live-in stops, %0d priority, %0d bypass, %0d decode, %0d closed tails",
+    $display("tb_dsc_tsel: %0d bundles, %0d uops (%0d/%0d), %0d across lines, %0d live-in stops, %0d priority, %0d bypass, %0d decode, %0d closed tails, %0d repairs past dead bundles",
              n_bundles, n_uops, n_uops_thread[0], n_uops_thread[1], n_cross, n_livein_stop, n_prio,
-             n_bypass, n_decode, n_tail_cut);
+             n_bypass, n_decode, n_tail_cut, n_dead_fit);
     if (errors == 0) begin
       $display("PASS tb_dsc_tsel");
       $finish;
