@@ -443,7 +443,10 @@ follow (section 6.4).
 
 A thread's bundle is selected only when the whole bundle is covered by each of
 the following resources. The thread's bundle in R1 is counted against its free
-tags, and its bundles in R1 to D against the other resources.
+tags, and its bundles in R1 to D against the other resources. Bundles squashed
+by a flush or by the rename hold are not counted from the next cycle, so the
+wrong path of a repairing thread does not hold back its first correct-path
+bundle in repair cycle 1.
 
 * free tags of each class in the thread's own free lists,
 * ROB rows within the thread's ROB cap and free in the shared pool, after the
