@@ -14,6 +14,11 @@ namespace {
 
 constexpr uint64_t PcMask = (1ull << PcWidth) - 1;
 
+// ROB ids hold the row above two column bits
+constexpr unsigned RobColBits = 2;
+constexpr unsigned RobCols = 1u << RobColBits;
+constexpr unsigned RobColMask = RobCols - 1;
+
 // A thread's counters must be still before a sample, so its previous
 // mispredict lies this far back. The reads after a sample wait long enough for
 // a walk of a full ROB that waited for the other thread's walk.
@@ -151,6 +156,7 @@ void Neighborhood::recovery_drive() {
         r.request_taken[k] = false;
         r.hit[k] = false;
         r.walk_uops[k] = 0;
+        r.walk_entries[k] = 0;
         if (!due[k]) continue;
         for (unsigned i = 0; i < 4; i++) push(r.before[k][i], DSC_COUNT_LO(k, ProbeCounters[i]));
       }
@@ -232,9 +238,20 @@ void Neighborhood::recovery_drive() {
                     " expected",
                  r.walk_uops[k], r.resolution, walk_cycles, least);
           }
+          // With its span known, the walk must keep to the specification's
+          // 2 + ceil(n / 6) cycles, n counting the dead columns as well
+          if (r.walk_entries[k] != 0) {
+            uint64_t spec = 2 + (r.walk_entries[k] + 5) / 6;
+            r.walks_spanned++;
+            r.walk_span_uops += r.walk_uops[k];
+            r.walk_span_entries += r.walk_entries[k];
+            r.walk_span_cycles += walk_cycles;
+            r.walk_span_least += spec;
+            r.walk_late += walk_cycles > spec;
+          }
           if (options_.log_front_end) {
-            std::printf("%8" PRIu64 " t%u walk of %" PRIu64 " uops, %u walk cycles\n", r.resolution, k,
-                        r.walk_uops[k], walk_cycles);
+            std::printf("%8" PRIu64 " t%u walk of %" PRIu64 " uops over %" PRIu64 " entries, %u walk cycles\n",
+                        r.resolution, k, r.walk_uops[k], r.walk_entries[k], walk_cycles);
           }
           continue;
         }
@@ -348,17 +365,34 @@ void Neighborhood::recovery_presented(const PinsIn &in, const bool *mispredicts)
     ThreadState &t = threads_[k];
     DynPtr branch = presented_resolution_[k]->uop;
 
-    // uops up to the branch, which a walk would cover
+    // uops up to the branch, which a walk would cover, and the ROB entries
+    // they span when every one of them has shown its ROB id
     uint64_t older = 0;
     bool found = false;
+    bool spanned = true;
+    uint64_t rows = 0;
+    unsigned row = 0;
+    unsigned first_col = 0;
+    unsigned last_col = 0;
     for (const DynPtr &u : t.flight) {
       older++;
+      if (!u->rob_known) {
+        spanned = false;
+      } else {
+        unsigned here = u->rob_id >> RobColBits;
+        if (rows == 0) first_col = u->rob_id & RobColMask;
+        if (rows == 0 || here != row) rows++;
+        row = here;
+        last_col = u->rob_id & RobColMask;
+      }
       if (u == branch) {
         found = true;
         break;
       }
     }
     if (!found) older = 0;
+    uint64_t entries = 0;
+    if (found && spanned && rows != 0) entries = RobCols * (rows - 1) + last_col + 1 - first_col;
 
     // a branch squashed by the flush of this cycle, which the engine ignores
     if (found && r.previous_branch[k] && cycle_ == r.previous_cycle[k] + 1) {
@@ -415,6 +449,7 @@ void Neighborhood::recovery_presented(const PinsIn &in, const bool *mispredicts)
       r.trace[k] = branch->trace;
       r.ckpt_valid[k] = in.res[k].ckpt.valid;
       r.walk_uops[k] = older;
+      r.walk_entries[k] = entries;
     }
     r.last_mispredict[k] = cycle_;
   }
@@ -656,6 +691,15 @@ void Neighborhood::recovery_report() {
               "walks", walks, sampled, r.walk_uops_total, r.walk_cycles_total);
   std::printf("  %-34s %10.3f   uops a cycle over %" PRIu64 " map-write cycles, specification 6\n", "walk rate",
               walk_rate, write_cycles);
+  uint64_t span_writes = r.walk_span_cycles - std::min(r.walk_span_cycles, 2 * r.walks_spanned);
+  uint64_t span_least = r.walk_span_least - std::min(r.walk_span_least, 2 * r.walks_spanned);
+  std::printf("  %-34s %10.3f   entries a cycle over %" PRIu64 " map-write cycles of %" PRIu64
+              " walks with every ROB id seen (%" PRIu64 " uops, %" PRIu64 " entries with dead columns)\n",
+              "walk rate by entries", span_writes ? static_cast<double>(r.walk_span_entries) / span_writes : 0.0,
+              span_writes, r.walks_spanned, r.walk_span_uops, r.walk_span_entries);
+  std::printf("  %-34s %10" PRIu64 "   of these took more than the specification's 2 + ceil(entries / 6) cycles"
+              " (%" PRIu64 " cycles against %" PRIu64 ")\n",
+              "walks over the schedule", r.walk_late, r.walk_span_cycles, r.walk_span_least);
   std::printf("  %-34s %10" PRIu64 " without a checkpoint, %" PRIu64 " of a younger branch in cycle 1 of a recovery,"
               " %" PRIu64 " of an older branch in cycle 1 of a walk\n",
               "mispredicts presented", r.foreseen_walks, r.younger_in_cycle1, r.older_in_walk_cycle1);

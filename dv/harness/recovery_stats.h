@@ -32,6 +32,7 @@ struct Neighborhood::Recovery {
   std::array<bool, NumThreads> request_taken{};
   std::array<bool, NumThreads> hit{};
   std::array<uint64_t, NumThreads> walk_uops{};
+  std::array<uint64_t, NumThreads> walk_entries{};
   std::array<uint64_t, NumThreads> last_mispredict{};
   unsigned next_subject = 0;
 
@@ -43,6 +44,14 @@ struct Neighborhood::Recovery {
   uint64_t unclassified = 0;
   uint64_t walk_uops_total = 0;
   uint64_t walk_cycles_total = 0;
+
+  // walks whose ROB span is known, dead columns of cut rows included
+  uint64_t walks_spanned = 0;
+  uint64_t walk_span_uops = 0;
+  uint64_t walk_span_entries = 0;
+  uint64_t walk_span_cycles = 0;
+  uint64_t walk_span_least = 0;
+  uint64_t walk_late = 0;
 
   // other thread's renamed uops inside repair windows, by that thread
   std::array<uint64_t, NumThreads> window_renamed{};
