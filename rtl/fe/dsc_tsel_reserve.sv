@@ -75,10 +75,10 @@ module dsc_tsel_reserve
   // A squashed bundle leaves the counts at the next edge. A repair's first
   // correct-path bundle is picked in repair cycle 1, and the dead bundles of
   // its wrong path would otherwise still hold its bank room and caps.
-  logic [InFlightStages-1:0] stage_live;
+  logic [InFlightStages-2:0] stage_live;
 
   assign stage_live[0] = stage_valid[0] && !squash[front_record.thread];
-  for (genvar s = 1; s < InFlightStages; s++) begin : g_live
+  for (genvar s = 1; s < InFlightStages - 1; s++) begin : g_live
     assign stage_live[s] = stage_valid[s] && !squash[stage[s].thread];
   end
 
