@@ -212,10 +212,15 @@ module dsc_tsel_queue
 
   entry_t                    incoming;
   entry_idx_t                tail;
+  logic                      line_arrive;
   logic                      line_in;
 
   assign tail              = add_idx(head, count);
-  assign line_in           = line_valid && (int'(count) < Entries) && !clear;
+  // The candidate and the write data take an arriving line without the
+  // clear, which comes late from the resolution's age compare. A clear empties
+  // the queue and keeps the thread from being picked in any case.
+  assign line_arrive       = line_valid && (int'(count) < Entries);
+  assign line_in           = line_arrive && !clear;
   assign lines_free        = 2'(Entries - int'(count));
 
   assign incoming.trace    = 1'b1;
@@ -241,7 +246,7 @@ module dsc_tsel_queue
 
   always_comb begin
     first        = incoming;
-    first_valid  = line_in;
+    first_valid  = line_arrive;
     first_used   = '0;
     second       = incoming;
     second_valid = 1'b0;
@@ -253,7 +258,7 @@ module dsc_tsel_queue
         second       = entry[next_idx(head)];
         second_valid = 1'b1;
       end else begin
-        second_valid = line_in;
+        second_valid = line_arrive;
       end
     end
   end
@@ -262,6 +267,7 @@ module dsc_tsel_queue
   tline_t       second_line;
   group_t       first_group;
   logic   [4:0] first_left;
+  logic   [4:0] window_left;
   logic         second_usable;
 
   assign first_line = tline_t'(first.payload);
@@ -282,6 +288,11 @@ module dsc_tsel_queue
   assign second_next   = segment_next(second_line.head.seg_base);
   assign first_group   = group_t'(first.payload[GroupBits-1:0]);
   assign first_left    = first.count - first_used;
+
+  // The lanes pick their line by the queued head alone. A line that bypasses
+  // an empty queue fills every lane, and its late uop count only closes the
+  // lanes past its end, so the count does not reach the wide lane muxes.
+  assign window_left   = (count == '0) ? 5'(TraceSlots) : entry[head].count - used_head;
   assign second_usable = second_valid && second.trace && first.trace;
 
   // ===========================================================================
@@ -298,15 +309,15 @@ module dsc_tsel_queue
       slot_idx_t position;
       logic [4:0] behind;
       position = slot_idx_t'(first_used + 5'(k));
-      behind   = 5'(k) - first_left;
+      behind   = 5'(k) - window_left;
       if (!first.trace) begin
         lane[k]            = decode_lane(first_group, k % DecodeWidth);
         lane_open[k]       = (k < DecodeWidth) && (5'(k) < first.count);
         lane_first_uses[k] = '0;
-      end else if (5'(k) < first_left) begin
+      end else if (5'(k) < window_left) begin
         lane[k]            = trace_lane(first_line, first_next, position, first.parity,
                                         first.fetch_id);
-        lane_open[k]       = 1'b1;
+        lane_open[k]       = 5'(k) < first_left;
         lane_first_uses[k] = first_line.slot[position].first_uses;
       end else begin
         lane[k]            = trace_lane(second_line, second_next, behind[3:0], second.parity,
@@ -398,7 +409,7 @@ module dsc_tsel_queue
 
   always_comb begin
     write_entry = incoming;
-    if (!line_in) begin
+    if (!line_arrive) begin
       write_entry.trace    = 1'b0;
       write_entry.count    = 5'($countones(group_lanes));
       write_entry.parity   = 1'b0;
