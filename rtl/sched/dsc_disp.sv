@@ -210,7 +210,8 @@ module dsc_disp
     SteerFixed
   } steer_e;
 
-  // Steering counts the bundle's lanes without the flush, which only gates the writes
+  // Steering counts the bundle's lanes without the bundle valid and the flush, which only
+  // gate the writes, so that neither reaches the bank choice
   logic   [BundleWidth-1:0]      lane_present;
   steer_e [BundleWidth-1:0]      steer;
   logic   [BundleWidth-1:0][1:0] lane_bank;
@@ -223,7 +224,7 @@ module dsc_disp
     bank0_count = '0;
     bank1_count = '0;
     for (int lane = 0; lane < BundleWidth; lane++) begin
-      lane_present[lane] = rename_if.valid && rename_if.lane_valid[lane];
+      lane_present[lane] = rename_if.lane_valid[lane];
       case (rename_if.lane[lane].uop.fu)
         FuAlu:                             steer[lane] = SteerAlu;
         FuMul, FuDiv:                      steer[lane] = SteerBank0;
@@ -241,20 +242,44 @@ module dsc_disp
     end
   end
 
-  // ALU uops to bank 0 so that both banks end as even as their room allows
-  logic signed [7:0] balance;
-  logic signed [7:0] alu_low;
-  logic signed [7:0] alu_high;
-  logic signed [7:0] alu_to_bank0;
+  // ALU uops to bank 0 so that both banks end as even as their room allows.
+  // The terms from the counters are clamped first, to the range where a bundle of five
+  // lanes can still change the result, so that only narrow sums wait on the bundle.
+  localparam int BalanceLimit = 3 * BundleWidth;
+
+  logic signed [5:0] used_skew;
+  logic        [2:0] room0;
+  logic        [2:0] room1;
 
   always_comb begin
-    balance = $signed(8'(bank_used[1]) + 8'(bank1_count) - 8'(bank_used[0]) - 8'(bank0_count) +
-                      8'(alu_count)) >>> 1;
-    alu_high = 8'(bank_room[0][thread]) - 8'(bank0_count);
-    if (alu_high > 8'(alu_count)) begin
-      alu_high = 8'(alu_count);
+    logic signed [7:0] skew;
+    skew = $signed(8'(bank_used[1])) - $signed(8'(bank_used[0]));
+    if (skew > 8'(BalanceLimit)) begin
+      skew = 8'(BalanceLimit);
     end
-    alu_low = 8'(alu_count) - (8'(bank_room[1][thread]) - 8'(bank1_count));
+    if (skew < -8'(BalanceLimit)) begin
+      skew = -8'(BalanceLimit);
+    end
+    used_skew = 6'(skew);
+    room0 = (bank_room[0][thread] > BankIndexWidth'(BundleWidth)) ? 3'(BundleWidth)
+        : 3'(bank_room[0][thread]);
+    room1 = (bank_room[1][thread] > BankIndexWidth'(BundleWidth)) ? 3'(BundleWidth)
+        : 3'(bank_room[1][thread]);
+  end
+
+  logic signed [5:0] balance;
+  logic signed [5:0] alu_low;
+  logic signed [5:0] alu_high;
+  logic signed [5:0] alu_to_bank0;
+
+  always_comb begin
+    balance = (used_skew + $signed(6'(bank1_count)) - $signed(6'(bank0_count)) +
+               $signed(6'(alu_count))) >>> 1;
+    alu_high = $signed(6'(room0)) - $signed(6'(bank0_count));
+    if (alu_high > $signed(6'(alu_count))) begin
+      alu_high = 6'(alu_count);
+    end
+    alu_low = $signed(6'(alu_count)) - ($signed(6'(room1)) - $signed(6'(bank1_count)));
     if (alu_low < 0) begin
       alu_low = '0;
     end
@@ -277,7 +302,7 @@ module dsc_disp
         default:                lane_bank[lane] = (steer[lane] == SteerBank0) ? 2'd0 : 2'd1;
       endcase
       if (steer[lane] == SteerAlu) begin
-        lane_bank[lane] = (8'(alu_rank) < alu_to_bank0) ? 2'd0 : 2'd1;
+        lane_bank[lane] = ($signed({3'b000, alu_rank}) < alu_to_bank0) ? 2'd0 : 2'd1;
         if (lane_present[lane]) begin
           alu_rank = alu_rank + 3'd1;
         end
@@ -293,29 +318,32 @@ module dsc_disp
   logic      [BundleWidth-1:0][NumSrcs-1:0] read_ready;
   poison_t   [BundleWidth-1:0][NumSrcs-1:0] read_poison;
   logic      [BundleWidth-1:0]              busy_valid;
+  logic      [BundleWidth-1:0]              lane_dst_valid;
   ptag_t     [BundleWidth-1:0]              busy_tag;
 
   always_comb begin
     for (int lane = 0; lane < BundleWidth; lane++) begin
-      read_tag[lane]   = rename_if.lane[lane].src_tag;
-      busy_valid[lane] = lane_fire[lane] && rename_if.lane[lane].dst_tag.valid;
-      busy_tag[lane]   = rename_if.lane[lane].dst_tag.tag;
+      read_tag[lane] = rename_if.lane[lane].src_tag;
+      lane_dst_valid[lane] = rename_if.lane_valid[lane] && rename_if.lane[lane].dst_tag.valid;
+      busy_valid[lane] = fire && lane_dst_valid[lane];
+      busy_tag[lane] = rename_if.lane[lane].dst_tag.tag;
     end
   end
 
   dsc_disp_ready u_ready (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .read_tag   (read_tag),
-      .read_ready (read_ready),
-      .read_poison(read_poison),
-      .busy_valid (busy_valid),
-      .busy_tag   (busy_tag),
-      .wake_valid (wake_if.valid),
-      .wake_tag   (wake_if.tag),
-      .wake_poison(wake_if.poison),
-      .clear      (poison_if.clear),
-      .cancel     (poison_if.cancel)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .read_tag      (read_tag),
+      .read_ready    (read_ready),
+      .read_poison   (read_poison),
+      .busy_valid    (busy_valid),
+      .lane_dst_valid(lane_dst_valid),
+      .busy_tag      (busy_tag),
+      .wake_valid    (wake_if.valid),
+      .wake_tag      (wake_if.tag),
+      .wake_poison   (wake_if.poison),
+      .clear         (poison_if.clear),
+      .cancel        (poison_if.cancel)
   );
 
   // ===========================================================================

@@ -13,8 +13,9 @@ module dsc_disp_ready
     output logic      [BundleWidth-1:0][NumSrcs-1:0] read_ready,
     output poison_t   [BundleWidth-1:0][NumSrcs-1:0] read_poison,
 
-    // Destinations of the bundle in D, busy from the next cycle
+    // Destinations of the bundle in D, busy from the next cycle if it fires
     input logic  [BundleWidth-1:0] busy_valid,
+    input logic  [BundleWidth-1:0] lane_dst_valid,
     input ptag_t [BundleWidth-1:0] busy_tag,
 
     // Wake buses and poison acting this cycle
@@ -89,7 +90,8 @@ module dsc_disp_ready
   // Reads
   // ===========================================================================
 
-  // Older lanes of the bundle first, then this cycle's buses, then the table
+  // Older lanes of the bundle first, then this cycle's buses, then the table. The lanes are
+  // compared without the bundle's fire, which matters only to the writes.
   always_comb begin
     for (int lane = 0; lane < BundleWidth; lane++) begin
       for (int s = 0; s < NumSrcs; s++) begin
@@ -100,7 +102,7 @@ module dsc_disp_ready
         index = tag_index(read_tag[lane][s].tag);
         producer_in_bundle = 1'b0;
         for (int older = 0; older < lane; older++) begin
-          if (busy_valid[older] && busy_tag[older] == read_tag[lane][s].tag) begin
+          if (lane_dst_valid[older] && busy_tag[older] == read_tag[lane][s].tag) begin
             producer_in_bundle = 1'b1;
           end
         end

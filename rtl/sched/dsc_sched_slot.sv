@@ -13,19 +13,21 @@ module dsc_sched_slot
     input logic [    Entries-1:0] valid_q,
     input logic [BundleWidth-1:0] write_valid,
 
-    output logic [Entries-1:0][BundleWidth-1:0] write_hit,
-    output logic [Entries-1:0]                  written,
-    output logic [Entries-1:0][    Entries-1:0] older_q
+    output logic [    Entries-1:0][BundleWidth-1:0] rank_hit,
+    output logic [BundleWidth-1:0][BundleWidth-1:0] rank_lane,
+    output logic [    Entries-1:0]                  written,
+    output logic [    Entries-1:0][    Entries-1:0] older_q
 );
 
   // ===========================================================================
   // Write slots
   // ===========================================================================
 
-  // Lane w takes the free entry whose count of lower free entries equals w's rank
+  // The lane of rank r takes the free entry of rank r. The entry side comes from the
+  // valid flops alone, so the late write valids only pick a lane for each rank.
   logic [    Entries-1:0]      free;
   logic [    Entries-1:0][4:0] free_rank;
-  logic [BundleWidth-1:0][2:0] lane_rank;
+  logic [BundleWidth-1:0]      rank_taken;
 
   assign free = ~valid_q;
 
@@ -37,18 +39,27 @@ module dsc_sched_slot
         below[f] = free[f];
       end
       free_rank[e] = 5'($countones(below));
-    end
-    for (int w = 0; w < BundleWidth; w++) begin
-      lane_rank[w] = '0;
-      for (int lower = 0; lower < w; lower++) begin
-        lane_rank[w] = lane_rank[w] + 3'(write_valid[lower]);
+      for (int r = 0; r < BundleWidth; r++) begin
+        rank_hit[e][r] = free[e] && free_rank[e] == 5'(r);
       end
+    end
+  end
+
+  always_comb begin
+    logic [2:0] count;
+    count     = '0;
+    rank_lane = '0;
+    for (int w = 0; w < BundleWidth; w++) begin
+      for (int r = 0; r < BundleWidth; r++) begin
+        rank_lane[r][w] = write_valid[w] && count == 3'(r);
+      end
+      count = count + 3'(write_valid[w]);
+    end
+    for (int r = 0; r < BundleWidth; r++) begin
+      rank_taken[r] = |rank_lane[r];
     end
     for (int e = 0; e < Entries; e++) begin
-      for (int w = 0; w < BundleWidth; w++) begin
-        write_hit[e][w] = write_valid[w] && free[e] && free_rank[e] == 5'(lane_rank[w]);
-      end
-      written[e] = |write_hit[e];
+      written[e] = |(rank_hit[e] & rank_taken);
     end
   end
 
@@ -56,37 +67,31 @@ module dsc_sched_slot
   // Age matrix
   // ===========================================================================
 
-  logic [BundleWidth-1:0][Entries-1:0] lower_lanes;
+  // A new entry is younger than every entry held and than the lower lanes of its bundle.
+  // Those lanes took exactly the free entries below it, so its row is read from the valid
+  // flops and only the write enable is late.
+  logic [Entries-1:0][Entries-1:0] new_row;
 
   always_comb begin
-    for (int w = 0; w < BundleWidth; w++) begin
-      lower_lanes[w] = '0;
-      for (int lower = 0; lower < w; lower++) begin
-        for (int e = 0; e < Entries; e++) begin
-          lower_lanes[w][e] = lower_lanes[w][e] || write_hit[e][lower];
-        end
+    for (int e = 0; e < Entries; e++) begin
+      for (int other = 0; other < Entries; other++) begin
+        new_row[e][other] = valid_q[other] || (other < e && free[other]);
       end
     end
   end
 
-  // A new entry is younger than every entry held and than lower lanes of its bundle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       older_q <= '0;
     end else begin
       for (int e = 0; e < Entries; e++) begin
-        logic [Entries-1:0] lower;
-        lower = '0;
-        for (int w = 0; w < BundleWidth; w++) begin
-          lower = lower | ({Entries{write_hit[e][w]}} & lower_lanes[w]);
-        end
         for (int other = 0; other < Entries; other++) begin
           if (written[other]) begin
             older_q[e][other] <= 1'b0;
           end
         end
         if (written[e]) begin
-          older_q[e] <= valid_q | lower;
+          older_q[e] <= new_row[e];
         end
       end
     end
