@@ -308,6 +308,7 @@ module dsc_disp
     end
   end
 
+  // Exactly one mix matches the counts, so the pick is an AND-OR
   logic [BundleWidth-1:0] alu_split;
 
   always_comb begin
@@ -315,9 +316,8 @@ module dsc_disp
     for (int alus = 0; alus <= BundleWidth; alus++) begin
       for (int n0 = 0; n0 <= BundleWidth - alus; n0++) begin
         for (int n1 = 0; n1 <= BundleWidth - alus - n0; n1++) begin
-          if (alu_count == 3'(alus) && bank0_count == 3'(n0) && bank1_count == 3'(n1)) begin
-            alu_split = alu_first[thread][alus][n0][n1];
-          end
+          alu_split = alu_split | ({BundleWidth{alu_count == 3'(alus) && bank0_count == 3'(n0)
+              && bank1_count == 3'(n1)}} & alu_first[thread][alus][n0][n1]);
         end
       end
     end
