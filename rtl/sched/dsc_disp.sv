@@ -242,15 +242,14 @@ module dsc_disp
     end
   end
 
-  // ALU uops to bank 0 so that both banks end as even as their room allows. The split is
-  // worked out ahead from the counters for each thread and each mix of lanes a bundle can
-  // bring, so that the bundle's own counts only pick one of them. The counter terms are
-  // clamped to the range in which a bundle can still change the result.
+  // ALU uops to bank 0 so that both banks end as even as their room allows.
+  // The terms from the counters are clamped first, to the range where a bundle of five
+  // lanes can still change the result, so that only narrow sums wait on the bundle.
   localparam int BalanceLimit = 3 * BundleWidth;
 
-  logic signed [           5:0]      used_skew;
-  logic        [NumThreads-1:0][2:0] room0;
-  logic        [NumThreads-1:0][2:0] room1;
+  logic signed [5:0] used_skew;
+  logic        [2:0] room0;
+  logic        [2:0] room1;
 
   always_comb begin
     logic signed [7:0] skew;
@@ -262,64 +261,34 @@ module dsc_disp
       skew = -8'(BalanceLimit);
     end
     used_skew = 6'(skew);
-    for (int t = 0; t < NumThreads; t++) begin
-      room0[t] = (bank_room[0][t] > BankIndexWidth'(BundleWidth)) ? 3'(BundleWidth)
-          : 3'(bank_room[0][t]);
-      room1[t] = (bank_room[1][t] > BankIndexWidth'(BundleWidth)) ? 3'(BundleWidth)
-          : 3'(bank_room[1][t]);
-    end
+    room0 = (bank_room[0][thread] > BankIndexWidth'(BundleWidth)) ? 3'(BundleWidth)
+        : 3'(bank_room[0][thread]);
+    room1 = (bank_room[1][thread] > BankIndexWidth'(BundleWidth)) ? 3'(BundleWidth)
+        : 3'(bank_room[1][thread]);
   end
 
-  // Bit r of a mix is set when the ALU uop of rank r goes to bank 0
-  logic [NumThreads-1:0][BundleWidth:0][BundleWidth:0][BundleWidth:0][BundleWidth-1:0] alu_first;
+  logic signed [5:0] balance;
+  logic signed [5:0] alu_low;
+  logic signed [5:0] alu_high;
+  logic signed [5:0] alu_to_bank0;
 
   always_comb begin
-    alu_first = '0;
-    for (int t = 0; t < NumThreads; t++) begin
-      for (int alus = 0; alus <= BundleWidth; alus++) begin
-        for (int n0 = 0; n0 <= BundleWidth - alus; n0++) begin
-          for (int n1 = 0; n1 <= BundleWidth - alus - n0; n1++) begin
-            logic signed [5:0] balance;
-            logic signed [5:0] alu_low;
-            logic signed [5:0] alu_high;
-            logic signed [5:0] split;
-            balance  = (used_skew + 6'(n1) - 6'(n0) + 6'(alus)) >>> 1;
-            alu_high = $signed(6'(room0[t])) - 6'(n0);
-            if (alu_high > 6'(alus)) begin
-              alu_high = 6'(alus);
-            end
-            alu_low = 6'(alus) - ($signed(6'(room1[t])) - 6'(n1));
-            if (alu_low < 0) begin
-              alu_low = '0;
-            end
-            split = balance;
-            if (split > alu_high) begin
-              split = alu_high;
-            end
-            if (split < alu_low) begin
-              split = alu_low;
-            end
-            for (int rank = 0; rank < BundleWidth; rank++) begin
-              alu_first[t][alus][n0][n1][rank] = 6'(rank) < split;
-            end
-          end
-        end
-      end
+    balance = (used_skew + $signed(6'(bank1_count)) - $signed(6'(bank0_count)) +
+               $signed(6'(alu_count))) >>> 1;
+    alu_high = $signed(6'(room0)) - $signed(6'(bank0_count));
+    if (alu_high > $signed(6'(alu_count))) begin
+      alu_high = 6'(alu_count);
     end
-  end
-
-  // Exactly one mix matches the counts, so the pick is an AND-OR
-  logic [BundleWidth-1:0] alu_split;
-
-  always_comb begin
-    alu_split = '0;
-    for (int alus = 0; alus <= BundleWidth; alus++) begin
-      for (int n0 = 0; n0 <= BundleWidth - alus; n0++) begin
-        for (int n1 = 0; n1 <= BundleWidth - alus - n0; n1++) begin
-          alu_split = alu_split | ({BundleWidth{alu_count == 3'(alus) && bank0_count == 3'(n0)
-              && bank1_count == 3'(n1)}} & alu_first[thread][alus][n0][n1]);
-        end
-      end
+    alu_low = $signed(6'(alu_count)) - ($signed(6'(room1)) - $signed(6'(bank1_count)));
+    if (alu_low < 0) begin
+      alu_low = '0;
+    end
+    alu_to_bank0 = balance;
+    if (alu_to_bank0 > alu_high) begin
+      alu_to_bank0 = alu_high;
+    end
+    if (alu_to_bank0 < alu_low) begin
+      alu_to_bank0 = alu_low;
     end
   end
 
@@ -333,7 +302,7 @@ module dsc_disp
         default:                lane_bank[lane] = (steer[lane] == SteerBank0) ? 2'd0 : 2'd1;
       endcase
       if (steer[lane] == SteerAlu) begin
-        lane_bank[lane] = (alu_rank < 3'(BundleWidth) && alu_split[alu_rank]) ? 2'd0 : 2'd1;
+        lane_bank[lane] = ($signed({3'b000, alu_rank}) < alu_to_bank0) ? 2'd0 : 2'd1;
         if (lane_present[lane]) begin
           alu_rank = alu_rank + 3'd1;
         end

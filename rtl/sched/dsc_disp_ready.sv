@@ -114,23 +114,21 @@ module dsc_disp_ready
             bus_poison = wake_poison[b];
           end
         end
-        // The broadcast is the late input, so it picks last
         if (!read_tag[lane][s].valid) begin
           read_ready[lane][s]  = 1'b1;
           read_poison[lane][s] = '0;
         end else if (producer_in_bundle) begin
           read_ready[lane][s]  = 1'b0;
           read_poison[lane][s] = '0;
+        end else if (on_bus) begin
+          read_ready[lane][s]  = 1'b1;
+          read_poison[lane][s] = bus_poison;
         end else if (ready_q[index] && !(|(poison_q[index] & cancel))) begin
           read_ready[lane][s]  = 1'b1;
           read_poison[lane][s] = poison_q[index] & ~clear;
         end else begin
           read_ready[lane][s]  = 1'b0;
           read_poison[lane][s] = '0;
-        end
-        if (on_bus && read_tag[lane][s].valid && !producer_in_bundle) begin
-          read_ready[lane][s]  = 1'b1;
-          read_poison[lane][s] = bus_poison;
         end
       end
     end

@@ -104,9 +104,10 @@ module dsc_sched_bank
   // Write slots and age order
   // ===========================================================================
 
-  logic [Entries-1:0][BundleWidth-1:0] write_hit;
-  logic [Entries-1:0]                  written;
-  logic [Entries-1:0][    Entries-1:0] older_q;
+  logic [    Entries-1:0][BundleWidth-1:0] rank_hit;
+  logic [BundleWidth-1:0][BundleWidth-1:0] rank_lane;
+  logic [    Entries-1:0]                  written;
+  logic [    Entries-1:0][    Entries-1:0] older_q;
 
   dsc_sched_slot #(
       .Entries(Entries)
@@ -115,7 +116,8 @@ module dsc_sched_bank
       .rst_n      (rst_n),
       .valid_q    (valid_q),
       .write_valid(write_valid),
-      .write_hit  (write_hit),
+      .rank_hit   (rank_hit),
+      .rank_lane  (rank_lane),
       .written    (written),
       .older_q    (older_q)
   );
@@ -149,19 +151,30 @@ module dsc_sched_bank
     end
   end
 
-  sched_write_t [Entries-1:0] entry_write;
-  sched_entry_t [Entries-1:0] entry_payload;
-  sched_entry_t [Entries-1:0] payload_q;
+  // Writes are gathered by rank first, so that each entry picks with its own rank bits
+  sched_write_t [BundleWidth-1:0] rank_write;
+  sched_entry_t [BundleWidth-1:0] rank_payload;
+  sched_write_t [    Entries-1:0] entry_write;
+  sched_entry_t [    Entries-1:0] entry_payload;
+  sched_entry_t [    Entries-1:0] payload_q;
 
   always_comb begin
+    for (int r = 0; r < BundleWidth; r++) begin
+      rank_write[r]   = '0;
+      rank_payload[r] = '0;
+      for (int w = 0; w < BundleWidth; w++) begin
+        rank_write[r] = rank_write[r] | ({$bits(sched_write_t) {rank_lane[r][w]}} & write_entry[w]);
+        rank_payload[r] = rank_payload[r] |
+            ({$bits(sched_entry_t) {rank_lane[r][w]}} & lane_payload[w]);
+      end
+    end
     for (int e = 0; e < Entries; e++) begin
       entry_write[e]   = '0;
       entry_payload[e] = '0;
-      for (int w = 0; w < BundleWidth; w++) begin
-        entry_write[e] = entry_write[e] |
-            ({$bits(sched_write_t) {write_hit[e][w]}} & write_entry[w]);
+      for (int r = 0; r < BundleWidth; r++) begin
+        entry_write[e] = entry_write[e] | ({$bits(sched_write_t) {rank_hit[e][r]}} & rank_write[r]);
         entry_payload[e] = entry_payload[e] |
-            ({$bits(sched_entry_t) {write_hit[e][w]}} & lane_payload[w]);
+            ({$bits(sched_entry_t) {rank_hit[e][r]}} & rank_payload[r]);
       end
     end
   end

@@ -13,9 +13,10 @@ module dsc_sched_slot
     input logic [    Entries-1:0] valid_q,
     input logic [BundleWidth-1:0] write_valid,
 
-    output logic [Entries-1:0][BundleWidth-1:0] write_hit,
-    output logic [Entries-1:0]                  written,
-    output logic [Entries-1:0][    Entries-1:0] older_q
+    output logic [    Entries-1:0][BundleWidth-1:0] rank_hit,
+    output logic [BundleWidth-1:0][BundleWidth-1:0] rank_lane,
+    output logic [    Entries-1:0]                  written,
+    output logic [    Entries-1:0][    Entries-1:0] older_q
 );
 
   // ===========================================================================
@@ -24,11 +25,9 @@ module dsc_sched_slot
 
   // The lane of rank r takes the free entry of rank r. The entry side comes from the
   // valid flops alone, so the late write valids only pick a lane for each rank.
-  logic [    Entries-1:0]                  free;
-  logic [    Entries-1:0][            4:0] free_rank;
-  logic [    Entries-1:0][BundleWidth-1:0] rank_hit;
-  logic [BundleWidth-1:0][BundleWidth-1:0] rank_lane;
-  logic [BundleWidth-1:0]                  rank_taken;
+  logic [    Entries-1:0]      free;
+  logic [    Entries-1:0][4:0] free_rank;
+  logic [BundleWidth-1:0]      rank_taken;
 
   assign free = ~valid_q;
 
@@ -60,12 +59,6 @@ module dsc_sched_slot
       rank_taken[r] = |rank_lane[r];
     end
     for (int e = 0; e < Entries; e++) begin
-      for (int w = 0; w < BundleWidth; w++) begin
-        write_hit[e][w] = 1'b0;
-        for (int r = 0; r < BundleWidth; r++) begin
-          write_hit[e][w] = write_hit[e][w] || (rank_hit[e][r] && rank_lane[r][w]);
-        end
-      end
       written[e] = |(rank_hit[e] & rank_taken);
     end
   end
