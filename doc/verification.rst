@@ -244,8 +244,9 @@ trap-mid-trace            A trap is reported at a trace uop whose older uop of
                           the same trace has committed and whose younger uop of
                           the same trace has completed
 fencei-read-fill          A fence.i or sfence.vma commits in a cycle with a hit
-                          response in F2 while a decode block that retired in
-                          the last 64 cycles has no install notice yet
+                          response in F2 while a retired decode block without
+                          an install notice has claimed its way, judged from
+                          the block's fastest install in the run
 asid-same-pc              A hit at a PC whose trace was also installed under
                           the thread's other context
 ========================  =====================================================
@@ -259,9 +260,18 @@ every hit needs a notice in the request's context.
 A fill line is written only in a cycle without an accepted lookup, and no
 lookup is accepted in an invalidate cycle, so a fill waiting for its write
 meets the F2 read of that cycle. The dropped fill gives no notice, so the
-harness counts it from the retired decode blocks that have none. It also
-checks that every install notice after an invalidate belongs to a block whose
-first uop retired after it.
+harness keeps every non-serializing decode block whose last uop retired in the
+last 64 cycles and has no notice yet, with its age at the invalidate. The
+fastest install of the same block in the run, from the retirement of its last
+uop to its notice, places its claim 2 cycles before that notice, and the claim
+is held for at most 5 cycles. A waiting block whose age lies in that span had
+claimed its way. This assumes that the fill unit reaches a block's look
+equally fast on every pass, which holds while no other block waits before it,
+and the harness prints the meetings by cycles past the claim. fencefill.S
+steps the distance from a routine's retirement to its fence.i through 32
+values, so that the invalidate meets the install at each stage. The harness
+also checks that every install notice after an invalidate belongs to a block
+whose first uop retired after it.
 
 =================
 4 Review Cases

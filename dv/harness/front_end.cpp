@@ -508,6 +508,7 @@ void Neighborhood::observe_front_end(const PinsIn &in, const PinsOut &out) {
     for (size_t i = 0; i < presented_group_size_; i++) {
       deliver(t, b.instrs[b.next + i], b.fetch_id, false);
       t.flight.back()->block_start = b.next + i == 0;
+      t.flight.back()->block_end = b.next + i + 1 == b.instrs.size();
     }
     b.next += presented_group_size_;
     t.groups++;

@@ -329,23 +329,31 @@ void Neighborhood::report_counters() {
   }
 
   // Counters against what the ports showed, unless presetn cleared them mid-run
+  if (rst_pulsed_) {
+    std::printf("  events in the last cycle before rst_n, not counted: commits %" PRIu64 " and %" PRIu64
+                ", requests taken %" PRIu64 " and %" PRIu64 ", hits %" PRIu64 " and %" PRIu64 "\n",
+                uncounted_events_[0].commits, uncounted_events_[1].commits, uncounted_events_[0].lookups,
+                uncounted_events_[1].lookups, uncounted_events_[0].hits, uncounted_events_[1].hits);
+  }
   if (!presetn_pulsed_ && options_.measure_cycles == 0 && !stop_) {
     Check &c = check("counters against the ports");
     for (unsigned t = 0; t < NumThreads; t++) {
       const ThreadState &s = threads_[t];
-      if (counters_[t][DSC_CNT_COMMITS] != s.commits) {
+      const PortEvents &lost = uncounted_events_[t];
+      if (counters_[t][DSC_CNT_COMMITS] != s.commits - lost.commits) {
         c.failed = true;
-        fail(NoCheck, "thread %u CntCommits %" PRIu64 ", commit port showed %" PRIu64, t, counters_[t][DSC_CNT_COMMITS],
-             s.commits);
+        fail(NoCheck, "thread %u CntCommits %" PRIu64 ", commit port showed %" PRIu64 " counted", t,
+             counters_[t][DSC_CNT_COMMITS], s.commits - lost.commits);
       }
-      if (trace_ports_ && counters_[t][DSC_CNT_LOOKUPS] != s.lookups) {
+      if (trace_ports_ && counters_[t][DSC_CNT_LOOKUPS] != s.lookups - lost.lookups) {
         c.failed = true;
-        fail(NoCheck, "thread %u CntLookups %" PRIu64 ", requests taken %" PRIu64, t, counters_[t][DSC_CNT_LOOKUPS],
-             s.lookups);
+        fail(NoCheck, "thread %u CntLookups %" PRIu64 ", requests taken %" PRIu64 " counted", t,
+             counters_[t][DSC_CNT_LOOKUPS], s.lookups - lost.lookups);
       }
-      if (trace_ports_ && counters_[t][DSC_CNT_HITS] != s.hits) {
+      if (trace_ports_ && counters_[t][DSC_CNT_HITS] != s.hits - lost.hits) {
         c.failed = true;
-        fail(NoCheck, "thread %u CntHits %" PRIu64 ", hit responses %" PRIu64, t, counters_[t][DSC_CNT_HITS], s.hits);
+        fail(NoCheck, "thread %u CntHits %" PRIu64 ", hit responses %" PRIu64 " counted", t, counters_[t][DSC_CNT_HITS],
+             s.hits - lost.hits);
       }
       if (counters_[t][DSC_CNT_RENAMED] < s.commits) {
         c.failed = true;

@@ -253,11 +253,27 @@ void Neighborhood::cycle() {
   engine_.drive(in);
   PinsOut out;
   engine_.sample(out);
+  std::array<PortEvents, NumThreads> before{};
+  count_port_events(before);
   observe(in, out);
+  count_port_events(cycle_events_);
+  for (unsigned k = 0; k < NumThreads; k++) {
+    cycle_events_[k].commits -= before[k].commits;
+    cycle_events_[k].lookups -= before[k].lookups;
+    cycle_events_[k].hits -= before[k].hits;
+  }
   track_throttle();
   engine_.clock_edge();
   cycle_++;
   track_repairs();
+}
+
+void Neighborhood::count_port_events(std::array<PortEvents, NumThreads> &events) const {
+  for (unsigned k = 0; k < NumThreads; k++) {
+    events[k].commits = threads_[k].commits;
+    events[k].lookups = threads_[k].lookups;
+    events[k].hits = threads_[k].hits;
+  }
 }
 
 // ---------------------------------------------------------------------------
@@ -450,6 +466,9 @@ void Neighborhood::reset_neighborhood() {
     for (const Ptag &tag : t.arch_map) mapped_count_[tag.index()]++;
   }
   prf_writes_.clear();
+  installed_.clear();
+  invalidated_.clear();
+  recovery_reset();
   for (auto &lane : fixed_lane_) lane.clear();
   for (auto &lane : load_outcome_) lane.clear();
   late_wakes_.clear();
@@ -626,6 +645,11 @@ int Neighborhood::run() {
       rst_n_ = false;
       rst_pulsed_ = true;
       reset_end = cycle_ + options_.reset_cycles;
+      for (unsigned k = 0; k < NumThreads; k++) {
+        uncounted_events_[k].commits += cycle_events_[k].commits;
+        uncounted_events_[k].lookups += cycle_events_[k].lookups;
+        uncounted_events_[k].hits += cycle_events_[k].hits;
+      }
       reset_neighborhood();
       check("rst_n alone in mid-traffic");
     }

@@ -113,6 +113,7 @@ struct DynUop {
   unsigned fetch_id = 0;
   bool trace = false;
   bool block_start = false;
+  bool block_end = false;
   bool stale = false;
   bool squashed = false;
 
@@ -210,6 +211,13 @@ struct InstalledTrace {
   uint64_t next_pc = 0;
 };
 
+// events at the ports that the counters also count
+struct PortEvents {
+  uint64_t commits = 0;
+  uint64_t lookups = 0;
+  uint64_t hits = 0;
+};
+
 struct ThreadState {
   unsigned thread = 0;
   bool active = false;
@@ -291,6 +299,7 @@ class Neighborhood {
  private:
   // cycle loop
   void cycle();
+  void count_port_events(std::array<PortEvents, NumThreads> &events) const;
   void drive(PinsIn &in);
   void observe(const PinsIn &in, const PinsOut &out);
   bool all_done() const;
@@ -393,6 +402,7 @@ class Neighborhood {
   void recovery_commit(ThreadState &t, const DynPtr &uop);
   void recovery_observe(const PinsIn &in, const PinsOut &out);
   void recovery_report();
+  void recovery_reset();
   Ctx recovery_context(unsigned thread) const;
   bool resolution_mispredicts(const ExecPtr &exec) const;
 
@@ -418,6 +428,12 @@ class Neighborhood {
   uint64_t preset_release_cycle_ = 0;
   bool presetn_pulsed_ = false;
   bool rst_pulsed_ = false;
+
+  // The counters count an event in the cycle after it, so those of the last
+  // cycle before rst_n falls are not counted
+  std::array<PortEvents, NumThreads> cycle_events_{};
+  std::array<PortEvents, NumThreads> uncounted_events_{};
+
   std::array<ThreadState, NumThreads> threads_;
   uint64_t next_serial_ = 1;
   unsigned lookup_turn_ = 0;

@@ -20,8 +20,15 @@ constexpr uint64_t PcMask = (1ull << PcWidth) - 1;
 constexpr uint64_t ProbeGap = 64;
 constexpr uint64_t ProbeSettle = 64;
 
-// a decode block whose start retired this recently may still be in the fill unit
+// a decode block that retired this recently may still be in the fill unit
 constexpr uint64_t InstallWindow = 64;
+
+// A fill claims its way one cycle after its look and writes its line from the
+// next cycle on, at the latest after 4 cycles of waiting, and announces it one
+// cycle after the write. The fastest install of a block therefore gives its
+// claim 2 cycles before the notice, and the claim is held for up to 5 cycles.
+constexpr uint64_t ClaimBeforeNotice = 2;
+constexpr uint64_t ClaimHeld = 5;
 
 // a resolution held for pairing is presented alone after this many cycles
 constexpr uint64_t PairHold = 40;
@@ -436,8 +443,13 @@ void Neighborhood::recovery_commit(ThreadState &t, const DynPtr &u) {
   if (!u->trace && u->block_start) {
     auto key = std::make_pair(t.thread, u->path.uop.pc & PcMask);
     r.block_retired[key] = cycle_;
-    r.awaiting_install.emplace_back(key, cycle_);
+    r.retiring[t.thread] = key;
   }
+
+  // A serializing uop is a block of its own and is never installed
+  Fu fu = u->path.uop.fu;
+  bool serializing = fu == Fu::Csr || fu == Fu::Sys || fu == Fu::Amo;
+  if (!u->trace && u->block_end && !serializing) r.awaiting_install.emplace_back(r.retiring[t.thread], cycle_);
   while (!r.awaiting_install.empty() && r.awaiting_install.front().second + InstallWindow < cycle_) {
     r.awaiting_install.pop_front();
   }
@@ -522,18 +534,24 @@ void Neighborhood::recovery_observe(const PinsIn &in, const PinsOut &out) {
 
   if (!trace_ports_) return;
 
-  // Invalidate meeting an F2 read and a fill. A fill is written only in a
-  // cycle without an accepted lookup, and none is accepted in the invalidate
-  // cycle, so a fill waiting for its write meets the F2 read there. Such a fill
-  // is not visible at the ports, so it is counted from the decode blocks that
-  // retired and have no install notice yet.
+  // Invalidate meeting an F2 read and a fill. A claimed fill is dropped
+  // without a notice, so the harness keeps the retired decode blocks without
+  // one and their age at the invalidate, and judges at the end of the run, from
+  // the fastest install of each block, which of them had claimed their way. A
+  // notice in the invalidate cycle belongs to a line written the cycle before.
   if (r.invalidate_cycle == cycle_) {
     bool read = out.tresp_valid && out.tresp_hit;
-    bool pending = !r.awaiting_install.empty();
+    auto noticed = std::make_pair(static_cast<unsigned>(out.fill_thread), out.fill_pc & PcMask);
+    std::vector<std::pair<Recovery::Block, uint64_t>> waiting;
+    for (const auto &entry : r.awaiting_install) {
+      if (out.fill_valid && entry.first == noticed) continue;
+      waiting.emplace_back(entry.first, cycle_ - entry.second);
+    }
     r.invalidate_read += read;
     r.invalidate_fill += out.fill_valid;
-    r.invalidate_pending += pending;
-    r.invalidate_read_pending += read && pending;
+    r.invalidate_pending += !waiting.empty();
+    r.invalidate_read_pending += read && !waiting.empty();
+    if (read && !waiting.empty()) r.read_meetings.push_back(std::move(waiting));
     r.awaiting_install.clear();
   }
 
@@ -563,8 +581,22 @@ void Neighborhood::recovery_observe(const PinsIn &in, const PinsOut &out) {
                    ", its block last retired before it",
            out.fill_pc, r.invalidate_cycle);
     }
+    bool first = true;
     for (auto it = r.awaiting_install.begin(); it != r.awaiting_install.end();) {
-      it = it->first == block ? r.awaiting_install.erase(it) : it + 1;
+      if (it->first != block) {
+        ++it;
+        continue;
+      }
+
+      // The earliest retirement gives the longest time, so the fastest install
+      // is never taken too short
+      if (first) {
+        auto fastest = r.fastest_install.find(block);
+        uint64_t time = cycle_ - it->second;
+        if (fastest == r.fastest_install.end() || time < fastest->second) r.fastest_install[block] = time;
+        first = false;
+      }
+      it = r.awaiting_install.erase(it);
     }
     r.noticed_ever.insert(key);
   }
@@ -588,6 +620,15 @@ void Neighborhood::recovery_observe(const PinsIn &in, const PinsOut &out) {
     auto across = std::make_tuple(r.request_thread, r.request_pc, r.request_ctx ^ 3u);
     if (options_.asid_switch && r.noticed_ever.count(across)) r.context_requests++;
   }
+}
+
+// rst_n empties the trace cache and the fill unit
+void Neighborhood::recovery_reset() {
+  Recovery &r = *recovery_;
+  r.awaiting_install.clear();
+  r.notices.clear();
+  r.notices_before.clear();
+  r.request_taken_last = false;
 }
 
 // ---------------------------------------------------------------------------
@@ -665,6 +706,23 @@ void Neighborhood::recovery_report() {
                 "resolution holds", r.holds, r.walk_triggers, r.holds_timed_out);
   }
 
+  // invalidates with an F2 hit whose waiting block had claimed its way, by
+  // cycles past the claim at the block's fastest install
+  std::map<uint64_t, uint64_t> claims;
+  uint64_t read_claimed = 0;
+  for (const auto &waiting : r.read_meetings) {
+    uint64_t earliest = UINT64_MAX;
+    for (const auto &[block, age] : waiting) {
+      auto fastest = r.fastest_install.find(block);
+      if (fastest == r.fastest_install.end() || age + ClaimBeforeNotice < fastest->second) continue;
+      uint64_t past = age + ClaimBeforeNotice - fastest->second;
+      if (past <= ClaimHeld) earliest = std::min(earliest, past);
+    }
+    if (earliest == UINT64_MAX) continue;
+    read_claimed++;
+    claims[earliest]++;
+  }
+
   // corner cases
   struct Corner {
     const char *name;
@@ -676,7 +734,7 @@ void Neighborhood::recovery_report() {
       {"simultaneous", r.simultaneous, "mispredicts of both threads in one cycle"},
       {"simultaneous-walk", r.simultaneous_mid_walk, "of these with one thread mid-walk"},
       {"trap-mid-trace", r.trap_mid_trace, "traps in mid-trace after a later trace uop completed"},
-      {"fencei-read-fill", r.invalidate_read_pending, "invalidates meeting an F2 hit and a fill not yet written"},
+      {"fencei-read-fill", read_claimed, "invalidates meeting an F2 hit and a claimed fill"},
       {"asid-same-pc", r.context_hits, "hits at a PC installed under the other context"},
   };
   std::printf("  %-34s %10" PRIu64 " (%" PRIu64 " with later trace uops not dispatched)\n",
@@ -689,6 +747,9 @@ void Neighborhood::recovery_report() {
               " with both, %" PRIu64 " with a notice)\n",
               "trace-cache invalidates", r.invalidates, r.invalidate_read, r.invalidate_pending,
               r.invalidate_read_pending, r.invalidate_fill);
+  std::printf("  %-34s %10" PRIu64 " (cycles past the claim:", "of these with a claimed fill", read_claimed);
+  for (const auto &[past, count] : claims) std::printf(" %" PRIu64 ":%" PRIu64, past, count);
+  std::printf(")\n");
   if (options_.asid_switch) {
     std::printf("  %-34s %10" PRIu64 " requests, %" PRIu64 " hits at a PC installed under the other context\n",
                 "address-space switches", r.context_requests, r.context_hits);

@@ -13,6 +13,7 @@
 #include <string>
 #include <tuple>
 #include <unordered_map>
+#include <vector>
 
 namespace dsc {
 
@@ -91,7 +92,16 @@ struct Neighborhood::Recovery {
   uint64_t invalidate_pending = 0;
   uint64_t invalidate_read_pending = 0;
   std::map<std::pair<unsigned, uint64_t>, uint64_t> block_retired;
-  std::deque<std::pair<std::pair<unsigned, uint64_t>, uint64_t>> awaiting_install;
+
+  // decode blocks by the cycle their last uop retired, and the fewest cycles
+  // from there to an install notice of the same block
+  using Block = std::pair<unsigned, uint64_t>;
+  std::array<Block, NumThreads> retiring{};
+  std::deque<std::pair<Block, uint64_t>> awaiting_install;
+  std::map<Block, uint64_t> fastest_install;
+
+  // invalidates with an F2 hit, and the blocks then waiting with their age
+  std::vector<std::vector<std::pair<Block, uint64_t>>> read_meetings;
   uint64_t invalidate_cycle = UINT64_MAX;
   std::array<unsigned, NumThreads> fetch_id{};
   std::array<unsigned, NumThreads> generation{};

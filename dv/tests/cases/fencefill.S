@@ -1,13 +1,16 @@
 # =============================================================================
-# fencefill.S : fence.i right behind newly retired blocks
+# fencefill.S : fence.i swept across the installs of retired blocks
 # =============================================================================
 
 #ifndef PASSES
-#define PASSES     400
+#define PASSES     256
 #endif
 #ifndef ITERATIONS
 #define ITERATIONS 20
 #endif
+
+# delay steps before the fence.i, a power of two
+#define SWEEP      32
 
   .macro routine name, step
 \name:
@@ -34,10 +37,14 @@ main:
   li a5, 0
   li s2, 0
   li s3, 0
+  li s5, 0
+  li s6, 0
   la s4, table
 
-# A pass runs a short hot loop, calls one of four routines, and ends with a
-# fence.i, so the routine's trace is still being built when the fence.i commits.
+# A pass runs a short hot loop, calls one of four routines, then waits a
+# number of cycles that steps through 0 to SWEEP-1 before its fence.i. The
+# routine's block retires as the wait starts, so the fence.i meets its install
+# at every stage from encoding to the notice, at one distance or another.
 1:
   li t1, ITERATIONS
 2:
@@ -50,14 +57,36 @@ main:
   add t0, t0, s4
   ld t0, 0(t0)
   jalr t0
+
+# wait: run the last (pass / 4) mod SWEEP adds of a dependent chain, so that
+# each routine meets every distance
+  srli t0, s2, 2
+  andi t0, t0, SWEEP - 1
+  add s6, s6, t0
+  slli t0, t0, 2
+  la t1, chain_end
+  sub t1, t1, t0
+  jr t1
+
+  .option push
+  .option norvc
+chain:
+  .rept SWEEP
+  addi s5, s5, 1
+  .endr
+chain_end:
+  .option pop
   fence.i
   addi s2, s2, 1
   li t0, PASSES
   blt s2, t0, 1b
 
+# every routine ran once a pass, and the chain ran the steps counted in s6
   li a0, 2
   li t0, PASSES
   bne a5, t0, 3f
+  li a0, 3
+  bne s5, s6, 3f
   li a0, 0
 3:
   ld ra, 0(sp)
