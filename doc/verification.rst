@@ -106,6 +106,8 @@ branchy                   Data-dependent branches and indirect jumps, checkpoint
 random-0 to -15           Random harness timing and stalls, wrong-path rates of 0,
                           0.02, 0.06 and 0.15, random initial state
 reset-rst                 rst_n alone in mid-traffic, an access in the first cycle
+reset-rst-2               The same on a seed whose trace request falls in the last
+                          cycle before rst_n, an event the counters do not count
 reset-preset              presetn alone in mid-traffic, an access in the first cycle
 caps                      A thread held at a small cap while the other runs
 decode-only               The decode path alone
@@ -132,7 +134,7 @@ corner-simultaneous-walk  Mispredicts of both threads in one cycle, one of them
 corner-trap-mid-trace     A load fault in mid-trace after later trace uops have
                           completed
 corner-fencei-fill        fence.i committing while a hit is in F2 and a retired
-                          block waits for its install
+                          block's fill holds its claimed way, at 32 distances
 corner-asid               Two address-space contexts at the same PCs with
                           sfence.vma between them, resolutions of both threads
                           in one cycle
@@ -166,6 +168,12 @@ Dispatch is in program order, so an LSQ allocation or an issue proves every
 older uop of the thread dispatched. The count is a lower bound, because the
 last bundles are seen late and entries held for poison after select are not
 counted.
+
+Without a measurement window or presetn, CntCommits, CntLookups and CntHits
+must equal the commits, requests taken and hit responses seen at the ports.
+An event is counted in the cycle after it, so the events of the last cycle
+before rst_n falls are counted in a cycle with rst_n low, where the counters
+hold. The harness leaves them out and prints them.
 
 Besides the Spike comparison, the harness holds the transaction-level
 reference model of the engine. It checks that each issued source tag names the

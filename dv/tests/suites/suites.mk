@@ -40,6 +40,9 @@ $(eval $(call top_suite,random-15,--t0 $(P)/trap.elf --t1 $(P)/rvc.elf --spike -
 
 # each reset alone in mid-traffic, then an access in its first cycle
 $(eval $(call top_suite,reset-rst,--t0 $(P)/qsort.elf --t1 $(P)/sha.elf --spike --seed 21 --mispredict 0.06 --reset-at 4000,21))
+# commits and a trace request in the last cycle before rst_n, whose count
+# falls in the reset and is held (at this seed's timing)
+$(eval $(call top_suite,reset-rst-2,--t0 $(P)/qsort.elf --t1 $(P)/sha.elf --spike --seed 4 --mispredict 0.06 --reset-at 4000,4))
 $(eval $(call top_suite,reset-preset,--t0 $(P)/sha.elf --t1 $(P)/qsort.elf --spike --seed 22 --mispredict 0.06 --preset-at 4000,22))
 
 # a thread held at a small cap must not stop the other (second review case 2)
