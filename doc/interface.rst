@@ -785,7 +785,10 @@ the same counter. The latch resets to zero on presetn.
 
 Counters count while rst_n is high and ``FREEZE`` is low, and hold while rst_n
 is low. An event is counted one cycle after it is presented, so a read returns
-it from the second cycle after the event. ``CntComparators`` and
+it from the second cycle after the event. An event presented in the last cycle
+before rst_n falls is still counted. A trace request is counted at its lookup,
+one cycle after it is taken, so a request taken in that last cycle is squashed
+by the reset and is not counted. ``CntComparators`` and
 ``CntBankGated`` lag one cycle more, because the scheduler reports them one
 cycle late. ``CLEAR`` sets every counter of both threads to zero and wins over
 a count in the same cycle. The counters are given in the following table.

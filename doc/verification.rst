@@ -106,8 +106,8 @@ branchy                   Data-dependent branches and indirect jumps, checkpoint
 random-0 to -15           Random harness timing and stalls, wrong-path rates of 0,
                           0.02, 0.06 and 0.15, random initial state
 reset-rst                 rst_n alone in mid-traffic, an access in the first cycle
-reset-rst-2               The same on a seed whose trace request falls in the last
-                          cycle before rst_n, an event the counters do not count
+reset-rst-2               The same on a seed with commits and a trace request in
+                          the last cycle before rst_n
 reset-preset              presetn alone in mid-traffic, an access in the first cycle
 caps                      A thread held at a small cap while the other runs
 decode-only               The decode path alone
@@ -171,9 +171,9 @@ counted.
 
 Without a measurement window or presetn, CntCommits, CntLookups and CntHits
 must equal the commits, requests taken and hit responses seen at the ports.
-An event is counted in the cycle after it, so the events of the last cycle
-before rst_n falls are counted in a cycle with rst_n low, where the counters
-hold. The harness leaves them out and prints them.
+A trace request taken in the last cycle before rst_n falls is squashed before
+its lookup and is not counted (Dschubba-SMT Interface Specification, section
+4.3), so the harness leaves such requests out of CntLookups and prints them.
 
 Besides the Spike comparison, the harness holds the transaction-level
 reference model of the engine. It checks that each issued source tag names the

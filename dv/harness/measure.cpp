@@ -330,10 +330,8 @@ void Neighborhood::report_counters() {
 
   // Counters against what the ports showed, unless presetn cleared them mid-run
   if (rst_pulsed_) {
-    std::printf("  events in the last cycle before rst_n, not counted: commits %" PRIu64 " and %" PRIu64
-                ", requests taken %" PRIu64 " and %" PRIu64 ", hits %" PRIu64 " and %" PRIu64 "\n",
-                uncounted_events_[0].commits, uncounted_events_[1].commits, uncounted_events_[0].lookups,
-                uncounted_events_[1].lookups, uncounted_events_[0].hits, uncounted_events_[1].hits);
+    std::printf("  requests taken in the last cycle before rst_n, not looked up: %" PRIu64 " and %" PRIu64 "\n",
+                uncounted_events_[0].lookups, uncounted_events_[1].lookups);
   }
   if (!presetn_pulsed_ && options_.measure_cycles == 0 && !stop_) {
     Check &c = check("counters against the ports");

@@ -645,10 +645,9 @@ int Neighborhood::run() {
       rst_n_ = false;
       rst_pulsed_ = true;
       reset_end = cycle_ + options_.reset_cycles;
+      // A request taken in the last cycle is squashed by rst_n before its lookup
       for (unsigned k = 0; k < NumThreads; k++) {
-        uncounted_events_[k].commits += cycle_events_[k].commits;
         uncounted_events_[k].lookups += cycle_events_[k].lookups;
-        uncounted_events_[k].hits += cycle_events_[k].hits;
       }
       reset_neighborhood();
       check("rst_n alone in mid-traffic");
