@@ -106,6 +106,8 @@ branchy                   Data-dependent branches and indirect jumps, checkpoint
 random-0 to -15           Random harness timing and stalls, wrong-path rates of 0,
                           0.02, 0.06 and 0.15, random initial state
 reset-rst                 rst_n alone in mid-traffic, an access in the first cycle
+reset-rst-2               The same on a seed with commits and a trace request in
+                          the last cycle before rst_n
 reset-preset              presetn alone in mid-traffic, an access in the first cycle
 caps                      A thread held at a small cap while the other runs
 caps-full                 Thread 0 at the register maximum of both caps, a
@@ -136,7 +138,7 @@ corner-simultaneous-walk  Mispredicts of both threads in one cycle, one of them
 corner-trap-mid-trace     A load fault in mid-trace after later trace uops have
                           completed
 corner-fencei-fill        fence.i committing while a hit is in F2 and a retired
-                          block waits for its install
+                          block's fill holds its claimed way, at 32 distances
 corner-asid               Two address-space contexts at the same PCs with
                           sfence.vma between them, resolutions of both threads
                           in one cycle
@@ -170,6 +172,12 @@ Dispatch is in program order, so an LSQ allocation or an issue proves every
 older uop of the thread dispatched. The count is a lower bound, because the
 last bundles are seen late and entries held for poison after select are not
 counted.
+
+Without a measurement window or presetn, CntCommits, CntLookups and CntHits
+must equal the commits, requests taken and hit responses seen at the ports.
+A trace request taken in the last cycle before rst_n falls is squashed before
+its lookup and is not counted (Dschubba-SMT Interface Specification, section
+4.3), so the harness leaves such requests out of CntLookups and prints them.
 
 Besides the Spike comparison, the harness holds the transaction-level
 reference model of the engine. It checks that each issued source tag names the
@@ -248,8 +256,9 @@ trap-mid-trace            A trap is reported at a trace uop whose older uop of
                           the same trace has committed and whose younger uop of
                           the same trace has completed
 fencei-read-fill          A fence.i or sfence.vma commits in a cycle with a hit
-                          response in F2 while a decode block that retired in
-                          the last 64 cycles has no install notice yet
+                          response in F2 while a retired decode block without
+                          an install notice has claimed its way, judged from
+                          the block's fastest install in the run
 asid-same-pc              A hit at a PC whose trace was also installed under
                           the thread's other context
 ========================  =====================================================
@@ -263,9 +272,18 @@ every hit needs a notice in the request's context.
 A fill line is written only in a cycle without an accepted lookup, and no
 lookup is accepted in an invalidate cycle, so a fill waiting for its write
 meets the F2 read of that cycle. The dropped fill gives no notice, so the
-harness counts it from the retired decode blocks that have none. It also
-checks that every install notice after an invalidate belongs to a block whose
-first uop retired after it.
+harness keeps every non-serializing decode block whose last uop retired in the
+last 64 cycles and has no notice yet, with its age at the invalidate. The
+fastest install of the same block in the run, from the retirement of its last
+uop to its notice, places its claim 2 cycles before that notice, and the claim
+is held for at most 5 cycles. A waiting block whose age lies in that span had
+claimed its way. This assumes that the fill unit reaches a block's look
+equally fast on every pass, which holds while no other block waits before it,
+and the harness prints the meetings by cycles past the claim. fencefill.S
+steps the distance from a routine's retirement to its fence.i through 32
+values, so that the invalidate meets the install at each stage. The harness
+also checks that every install notice after an invalidate belongs to a block
+whose first uop retired after it.
 
 =================
 4 Review Cases

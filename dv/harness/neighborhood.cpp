@@ -257,11 +257,27 @@ void Neighborhood::cycle() {
   engine_.drive(in);
   PinsOut out;
   engine_.sample(out);
+  std::array<PortEvents, NumThreads> before{};
+  count_port_events(before);
   observe(in, out);
+  count_port_events(cycle_events_);
+  for (unsigned k = 0; k < NumThreads; k++) {
+    cycle_events_[k].commits -= before[k].commits;
+    cycle_events_[k].lookups -= before[k].lookups;
+    cycle_events_[k].hits -= before[k].hits;
+  }
   track_throttle();
   engine_.clock_edge();
   cycle_++;
   track_repairs();
+}
+
+void Neighborhood::count_port_events(std::array<PortEvents, NumThreads> &events) const {
+  for (unsigned k = 0; k < NumThreads; k++) {
+    events[k].commits = threads_[k].commits;
+    events[k].lookups = threads_[k].lookups;
+    events[k].hits = threads_[k].hits;
+  }
 }
 
 // ---------------------------------------------------------------------------
@@ -454,6 +470,9 @@ void Neighborhood::reset_neighborhood() {
     for (const Ptag &tag : t.arch_map) mapped_count_[tag.index()]++;
   }
   prf_writes_.clear();
+  installed_.clear();
+  invalidated_.clear();
+  recovery_reset();
   for (auto &lane : fixed_lane_) lane.clear();
   for (auto &lane : load_outcome_) lane.clear();
   late_wakes_.clear();
@@ -630,6 +649,10 @@ int Neighborhood::run() {
       rst_n_ = false;
       rst_pulsed_ = true;
       reset_end = cycle_ + options_.reset_cycles;
+      // A request taken in the last cycle is squashed by rst_n before its lookup
+      for (unsigned k = 0; k < NumThreads; k++) {
+        uncounted_events_[k].lookups += cycle_events_[k].lookups;
+      }
       reset_neighborhood();
       check("rst_n alone in mid-traffic");
     }
