@@ -80,11 +80,11 @@ No.   Failing case                                  Severity  Fix or reason for 
                                                               limit of the specification, and the harness   running. Top-level repair suite: repair
                                                               reports these events apart.                   latency per event, apart for single repairs,
                                                                                                             walks and resolutions of both threads, and
-                                                                                                            the other thread's rate during repairs
-                                                                                                            (failing). Top-level
+                                                                                                            the other thread's rate during repairs.
+                                                                                                            Top-level
                                                                                                             corner-simultaneous-walk suite: resolutions
                                                                                                             of both threads in one cycle, one thread
-                                                                                                            mid-walk (failing, see the known issues).
+                                                                                                            mid-walk.
 12    With ROB rows of 8 freed only at their last   Medium    56 rows of 4, so head and tail rows strand    ROB unit test (dv/unit/dsc_rob): full ROB
       commit, two threads with head rows of 7                 at most 12 entries, plus up to 3 in the cut   with partial rows, and random traffic with
       committed uops behind a miss and tail rows              row of each partial flush until the head      walks, caps and cut rows.

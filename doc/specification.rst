@@ -1245,7 +1245,8 @@ Trace lookup and delivery                       dsc_tc                      qsor
                                                                             (smt2)
 Trace build and install                         dsc_tfill                   rate-loopN, corner-fencei-fill, trace-off
                                                                             (smt2)
-Thread select and bundle formation              dsc_tsel                    rate-loopN (smt2), caps, slow-decode (smt2)
+Thread select and bundle formation              dsc_tsel                    rate-loopN (smt2), caps, caps-full,
+                                                                            slow-decode (smt2)
 Rename and free lists                           dsc_rat, dsc_free           every suite
 Checkpoint capture                              dsc_ckpt                    qsort-sha, branchy, recovery-random-N
 One-cycle repair                                dsc_rat, dsc_ckpt, dsc_rob  repair (smt2), corner-first-exit (smt2),
@@ -1258,5 +1259,5 @@ Load miss and conflict cancel, replay throttle  dsc_sched, dsc_replay       lsq-
                                                                             replay-throttle, replay-branch (smt2)
 Commit, traps and serializing uops              dsc_rob                     trap-fencei, corner-trap-mid-trace (smt2)
 Power enables, registers and counters           dsc_pm                      reset-preset, comparators, rate-loopN (smt2)
-Resets in mid-traffic                           dsc_top                     reset-rst, reset-preset
+Resets in mid-traffic                           dsc_top                     reset-rst, reset-rst-2, reset-preset
 ==============================================  ==========================  ==============================================

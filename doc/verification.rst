@@ -312,9 +312,8 @@ Case   Test                                               State
 9      dsc_rat line-boundary bundles; rate-loopN suites   run, all but loop5
                                                           passing
 10     dsc_sched mixed latencies on one port              run
-11     dsc_ckpt and dsc_rob repair and walk; repair       run, repair and
-       suite; corner-simultaneous-walk                    walk suites
-                                                          failing
+11     dsc_ckpt and dsc_rob repair and walk; repair       run
+       suite; corner-simultaneous-walk
 12     dsc_rob full ROB with partial rows                 run
 13     dsc_tc tag compare with context; corner-asid       run
        suite, two contexts and sfence.vma
