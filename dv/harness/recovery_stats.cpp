@@ -16,8 +16,8 @@ constexpr uint64_t PcMask = (1ull << PcWidth) - 1;
 
 // ROB ids hold the row above two column bits
 constexpr unsigned RobColBits = 2;
-constexpr unsigned RobCols = 1u << RobColBits;
-constexpr unsigned RobColMask = RobCols - 1;
+constexpr unsigned RobColMask = (1u << RobColBits) - 1;
+static_assert(RobColMask + 1 == RobCols, "ROB columns");
 
 // A thread's counters must be still before a sample, so its previous
 // mispredict lies this far back. The reads after a sample wait long enough for
@@ -399,7 +399,7 @@ void Neighborhood::recovery_presented(const PinsIn &in, const bool *mispredicts)
     }
     if (!found) older = 0;
     uint64_t entries = 0;
-    if (found && spanned && rows != 0) entries = RobCols * (rows - 1) + last_col + 1 - first_col;
+    if (found && spanned && rows != 0) entries = static_cast<unsigned>(RobCols) * (rows - 1) + last_col + 1 - first_col;
 
     // a branch squashed by the flush of this cycle, which the engine ignores
     if (found && r.previous_branch[k] && cycle_ == r.previous_cycle[k] + 1) {
@@ -733,7 +733,6 @@ void Neighborhood::recovery_report() {
   std::printf("  %-34s %10.3f   uops a cycle over %" PRIu64 " map-write cycles, specification 6\n", "walk rate",
               walk_rate, write_cycles);
   uint64_t span_writes = r.walk_span_cycles - std::min(r.walk_span_cycles, 2 * r.walks_spanned);
-  uint64_t span_least = r.walk_span_least - std::min(r.walk_span_least, 2 * r.walks_spanned);
   std::printf("  %-34s %10.3f   entries a cycle over %" PRIu64 " map-write cycles of %" PRIu64
               " walks with every ROB id seen (%" PRIu64 " uops, %" PRIu64 " entries with dead columns)\n",
               "walk rate by entries", span_writes ? static_cast<double>(r.walk_span_entries) / span_writes : 0.0,
