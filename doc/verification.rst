@@ -402,31 +402,34 @@ timed out after ``TEST_TIMEOUT`` (1,800 s), and a top-level run fails at
 8.1 Step Times
 --------------
 
-The last full run of ``.ci/run`` took 4,715 s on a clean clone with an empty
-home folder and 8 cores, of which the mutants took about 195 s. The times of
-the other steps below come from an earlier run of ``.ci/run`` on the same
-kind of machine while other builds ran beside it. ``.ci/run`` has not been run
-since the changes of sections 8.2 to 8.4, so no step time after them is
-measured.
+``.ci/run`` took 4,715 s on a clean clone with an empty home folder and 8
+cores before the changes of sections 8.2 to 8.4. After them it was run once
+on a clean clone of the same sources, with synthesis runs of the engine and
+two units beside it from the ninth minute on, and took 1,732 s. That run
+failed in its mutants step, because a mutant's line was gone from the
+scheduler, and in test-smt2, where two tests of the ROB testbench built its
+binary side by side. Both causes have since been mended. Its step times are given in the following
+table. The two test steps ran side by side, so together they took the time of
+the longer one.
 
 ===========  ==========  ====================================================
 Step         Time (s)    Note
 ===========  ==========  ====================================================
-install              26  Packages and the simulator's venv
-lint-smt2            43
-elab-smt2            10
-lint-lite            37
-elab-lite             8
-test-smt2         2,469  Earlier run, with the top-level suites of over a
-                         million cycles
-test-lite             -  Not measured by step; together with test-smt2
-                         about 4,400 s of the last run
-mutants            ~195  Last run
+install              25  Packages and the simulator's venv
+lint-smt2            40
+elab-smt2            11
+lint-lite            34
+elab-lite             9
+test-smt2         1,443  Both models built in 6 minutes; test-rename_tb
+                         (1,063 s) and test-dsc_disp (875 s) in the niced
+                         unit lane were the longest tests
+test-lite           903  Side by side with test-smt2
+mutants             170  One row without a verdict (its line was gone)
 ===========  ==========  ====================================================
 
 The aim of ten minutes for lint, elab and test, and the aim of half an hour
-once coverage, formal and mutants join, are both missed by the last measured
-run.
+once coverage, formal and mutants join, are both missed. Lint, elab and test
+took about 26 minutes in this run.
 
 8.2 Top-Level Suites
 --------------------

@@ -97,16 +97,17 @@ The following results were measured, each by the make target named.
 |--------------------------------------------------------|------------------------------------------|------------------------------------|
 | Rename over both threads, trace-resident 9 to 24-uop loops | 5.80 to 6.00 uops a cycle (target 5.0) | `make top-rate-loop9` to `top-rate-loop24` |
 | Rename over both threads, three branches a trace, indirect jump | 5.33 and 6.00 uops a cycle        | `make top-rate-branch3`, `top-rate-indirect` |
-| Rename over both threads, 5-uop loop (one branch a cycle) | 4.998 uops a cycle (target 5.0, missed) | `make top-rate-loop5`             |
+| Rename over both threads, 5-uop loop (one branch a cycle) | 4.998 uops a cycle (target 5.0, missed; one branch port bounds it at 5.0) | `make top-rate-loop5` |
 | Map reads per trace-path uop, rate loops               | 0.27 to 0.63 (target 0.7 at most)        | `make top-rate-loop<N>`            |
+| Map reads per trace-path uop, divide-chain program     | 0.785 (target 0.7 at most, missed)       | `make top-comparators`             |
 | Trace-cache hit fraction in the rate windows           | 1.000                                    | `make top-rate-loop<N>`            |
-| Comparators enabled, scheduler half full (59 of 96)    | 8.4% (target under 40%)                  | `make top-comparators`             |
-| Repair latency, single trace-exit repairs with a checkpoint | 2 or 3 cycles, mean 2.11 (target 2, missed) | `make top-repair`            |
-| Other thread's rename rate during repairs              | 131% of its rate outside them (target 90%) | `make top-repair`                |
-| Walk rate with the checkpoints exhausted               | 5.73 uops a cycle over 72 walks (specified 6) | `make top-recovery-walk`       |
-| Thread 1's issue rate with thread 0 demoted, and without the throttle | 2.65 and 2.59 uops a cycle | `make top-replay-throttle`      |
+| Comparators enabled, scheduler half full (64 of 96)    | 12.5% smt2, 10.6% lite (target under 40%) | `make top-comparators`            |
+| Repair latency, single trace-exit repairs with a checkpoint | 2 cycles in all 242 (target 2)       | `make top-repair`                  |
+| Other thread's rename rate during repairs              | 137% of its rate outside them (target 90%) | `make top-repair`                |
+| Walk rate with the checkpoints exhausted               | 5.76 ROB entries and 5.65 uops a cycle over 19 walks, each in 2 + ceil(n/6) cycles (specified 6) | `make top-recovery-walk` |
+| Thread 1's issue rate with thread 0 demoted, and without the throttle | 2.73 and 2.67 uops a cycle | `make top-replay-throttle`      |
 | Replay models, pipeline and messages                   | 617,522 and 1,830,839 states, no error   | `make model`                       |
-| Whole engine, synthesis before layout at 2.5 ns        | 1,313,963 cells, worst slack -1,002 ps   | `make synth`                       |
+| Whole engine, synthesis before layout at 2.5 ns        | 1,293,027 cells, worst slack -794 ps, layout estimate -243 ps | `make synth`  |
 | Synthesis of the units at 2.5 ns                       | `syn/timing.rst`                         | `make synth SYNTH_TOP=<unit>`      |
 | Layout of dsc_pm at both corners                       | routed, no DRC error, setup +438 ps, hold +1 ps | `make pnr PNR_TOP=dsc_pm`   |
 
