@@ -403,33 +403,30 @@ timed out after ``TEST_TIMEOUT`` (1,800 s), and a top-level run fails at
 --------------
 
 ``.ci/run`` took 4,715 s on a clean clone with an empty home folder and 8
-cores before the changes of sections 8.2 to 8.4. After them it was run once
-on a clean clone of the same sources, with synthesis runs of the engine and
-two units beside it from the ninth minute on, and took 1,732 s. That run
-failed in its mutants step, because a mutant's line was gone from the
-scheduler, and in test-smt2, where two tests of the ROB testbench built its
-binary side by side. Both causes have since been mended. Its step times are given in the following
+cores before the changes of sections 8.2 to 8.4. After them it took 1,874 s
+on a clean clone of the same sources on the same kind of machine, with
+nothing else running, and passed. Its step times are given in the following
 table. The two test steps ran side by side, so together they took the time of
 the longer one.
 
 ===========  ==========  ====================================================
 Step         Time (s)    Note
 ===========  ==========  ====================================================
-install              25  Packages and the simulator's venv
-lint-smt2            40
+install              19  Packages and the simulator's venv
+lint-smt2            36
 elab-smt2            11
-lint-lite            34
-elab-lite             9
-test-smt2         1,443  Both models built in 6 minutes; test-rename_tb
-                         (1,063 s) and test-dsc_disp (875 s) in the niced
-                         unit lane were the longest tests
-test-lite           903  Side by side with test-smt2
-mutants             170  One row without a verdict (its line was gone)
+lint-lite            38
+elab-lite            10
+test-smt2         1,570  Model built in 302 s; the unit lane built every
+                         testbench before its first test, which set the
+                         step's time
+test-lite           953  Side by side with test-smt2; model built in 187 s
+mutants             190
 ===========  ==========  ====================================================
 
 The aim of ten minutes for lint, elab and test, and the aim of half an hour
 once coverage, formal and mutants join, are both missed. Lint, elab and test
-took about 26 minutes in this run.
+took 1,665 s in this run.
 
 8.2 Top-Level Suites
 --------------------
