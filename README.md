@@ -84,8 +84,9 @@ The tool flow and tool versions are described in `tools/README.rst`.
 Every unit is built, each with its checker module and its own testbench, and
 the two builds lint, elaborate and run under the C++ harness, with every
 committed register write checked against Spike. Mispredict recovery (one-cycle
-repair, walk and partial flush), load misses with selective replay, the
-customer's corner cases and the caps run at the top level in both builds. The
+repair, walk and partial flush), load misses with selective replay and the
+caps run at the top level in both builds, and the customer's corner cases in
+the builds that hold their units (the trace-cache cases in smt2 only). The
 suites that still fail, every target not yet met and every weakness found are
 listed in `dv/known_issues.txt`, which `doc/verification.rst` includes. The
 state of each feature is given in section "Implementation Status" of
