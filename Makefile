@@ -187,13 +187,7 @@ $(TEST_DIR)/model.built:
 
 $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(MODEL_TESTS))): | $(TEST_DIR)/model.built
 
-# Every testbench is built before its tests start, because a unit's extra
-# tests share its binary and would otherwise relink it while another runs it.
-# A build that fails here is tried again, and fails, in each of its tests.
-LANE_BUILDS := $(addprefix build-,$(filter rename_tb,$(UNIT_FOLDERS)) $(filter-out rename_tb,$(UNIT_FOLDERS)))
-
 $(TEST_DIR)/unit.lane: FORCE
-	@nice -n 10 $(MAKE) --no-print-directory -k -j $(UNIT_JOBS) $(LANE_BUILDS) > $(TEST_DIR)/unit-builds.log 2>&1 || true
 	@nice -n 10 $(MAKE) --no-print-directory -j $(UNIT_JOBS) $(call result_files,$(LANE_TESTS))
 
 # A test that times out or fails to build fails

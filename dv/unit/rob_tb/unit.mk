@@ -39,10 +39,17 @@ $(rob_tb_bin): $(rob_tb_sources) dv/unit/rob_tb/unit.mk
 	verilator $(rob_tb_flags) -Mdir $(rob_tb_obj) -o tb_rob $(rob_tb_sources) \
 		> $(rob_tb_build)/build.log 2>&1 || (tail -40 $(rob_tb_build)/build.log; exit 1)
 
-test-rob_tb: $(rob_tb_bin)
+# The extra tests run as makes of their own beside this one, so the binary is
+# built under a lock and is never relinked while another test runs it
+.PHONY: locked-build-rob_tb
+locked-build-rob_tb:
+	@mkdir -p $(rob_tb_build)
+	@flock $(rob_tb_build)/.build.lock $(MAKE) --no-print-directory build-rob_tb
+
+test-rob_tb: locked-build-rob_tb
 	@$(foreach case,$(rob_tb_cases),$(foreach seed,$(rob_tb_seeds),$(call rob_tb_run,$(case),$(seed));))
 
-$(addprefix test-rob_tb_,$(rob_tb_pending)): test-rob_tb_%: $(rob_tb_bin)
+$(addprefix test-rob_tb_,$(rob_tb_pending)): test-rob_tb_%: locked-build-rob_tb
 	@$(foreach seed,$(rob_tb_seeds),$(call rob_tb_run,$*,$(seed));)
 
 EXTRA_TESTS += $(addprefix test-rob_tb_,$(rob_tb_pending))

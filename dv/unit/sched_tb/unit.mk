@@ -39,10 +39,17 @@ $(sched_tb_bin): $(sched_tb_sources) dv/unit/sched_tb/unit.mk
 	verilator $(sched_tb_flags) -Mdir $(sched_tb_obj) -o tb_sched $(sched_tb_sources) \
 		> $(sched_tb_build)/build.log 2>&1 || (tail -40 $(sched_tb_build)/build.log; exit 1)
 
-test-sched_tb: $(sched_tb_bin)
+# The extra tests run as makes of their own beside this one, so the binary is
+# built under a lock and is never relinked while another test runs it
+.PHONY: locked-build-sched_tb
+locked-build-sched_tb:
+	@mkdir -p $(sched_tb_build)
+	@flock $(sched_tb_build)/.build.lock $(MAKE) --no-print-directory build-sched_tb
+
+test-sched_tb: locked-build-sched_tb
 	@$(foreach case,$(sched_tb_cases),$(foreach seed,$(sched_tb_seeds),$(call sched_tb_run,$(case),$(seed));))
 
-$(addprefix test-sched_tb_,$(sched_tb_pending)): test-sched_tb_%: $(sched_tb_bin)
+$(addprefix test-sched_tb_,$(sched_tb_pending)): test-sched_tb_%: locked-build-sched_tb
 	@$(foreach seed,$(sched_tb_seeds),$(call sched_tb_run,$*,$(seed));)
 
 EXTRA_TESTS += $(addprefix test-sched_tb_,$(sched_tb_pending))
