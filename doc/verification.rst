@@ -403,7 +403,7 @@ timed out after ``TEST_TIMEOUT`` (1,800 s), and a top-level run fails at
 --------------
 
 ``.ci/run`` took 4,715 s on a clean clone with an empty home folder and 8
-cores before the changes of sections 8.2 to 8.4. After them it took 1,874 s
+cores before the changes of sections 8.2 to 8.4. After them it took 1,687 s
 on a clean clone of the same sources on the same kind of machine, with
 nothing else running, and passed. Its step times are given in the following
 table. The two test steps ran side by side, so together they took the time of
@@ -412,21 +412,20 @@ the longer one.
 ===========  ==========  ====================================================
 Step         Time (s)    Note
 ===========  ==========  ====================================================
-install              19  Packages and the simulator's venv
-lint-smt2            36
-elab-smt2            11
-lint-lite            38
+install              24  Packages and the simulator's venv
+lint-smt2            40
+elab-smt2            15
+lint-lite            40
 elab-lite            10
-test-smt2         1,570  Model built in 302 s; the unit lane built every
-                         testbench before its first test, which set the
-                         step's time
-test-lite           953  Side by side with test-smt2; model built in 187 s
-mutants             190
+test-smt2         1,407  Model built in 292 s; test-rename_tb (1,073 s) in
+                         the niced unit lane set the step's time
+test-lite           916  Side by side with test-smt2; model built in 193 s
+mutants             155
 ===========  ==========  ====================================================
 
 The aim of ten minutes for lint, elab and test, and the aim of half an hour
 once coverage, formal and mutants join, are both missed. Lint, elab and test
-took 1,665 s in this run.
+took 1,512 s in this run.
 
 8.2 Top-Level Suites
 --------------------
