@@ -14,8 +14,8 @@ Dschubba-SMT Verification Plan
 The engine is checked at three levels. Each unit has a self-checking
 testbench whose expected values come from a reference model written from the
 specification. The hardest blocks (rename with its checkpoints, the scheduler
-with replay, and the ROB) also have a testbench of their own, written by an
-engineer who has not read their RTL. At the top level a C++ harness plays the
+with replay, and the ROB) also have a testbench of their own, written from
+the specification without the RTL. At the top level a C++ harness plays the
 neighborhood under Verilator, computes real values from the tags the engine
 names, and compares every committed register write with Spike.
 
