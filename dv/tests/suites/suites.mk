@@ -29,8 +29,8 @@ TOP_LONG_SUITES := top-corner-simultaneous-walk top-recovery-long-1 top-replay-b
 # Both builds
 # -----------------------------------------------------------------------------
 
-# directed programs, one per thread, against the simulator; load misses stay
-# off until load cancel is built
+# directed programs, one per thread, against the simulator without load misses,
+# which the lsq and replay suites add
 $(eval $(call top_suite,qsort-sha-exact,--t0 $(P)/qsort.elf --t1 $(P)/sha.elf --spike --seed 7 --mispredict 0,7))
 $(eval $(call top_suite,qsort-sha,--t0 $(P)/qsort.elf --t1 $(P)/sha.elf --spike --seed 7 --mispredict 0.06,7))
 $(eval $(call top_suite,trap-fencei,--t0 $(P)/trap.elf --t1 $(P)/fencei.elf --spike --seed 3 --mispredict 0.02,3))
@@ -93,7 +93,8 @@ endif
 # Mispredict recovery
 # -----------------------------------------------------------------------------
 
-# the customer's command line, load misses off until the load-miss model lands
+# the customer's command line with load misses off, kept beside lsq-customer
+# which runs it with them on
 $(eval $(call top_suite,customer,--t0 $(P)/qsort.elf --t1 $(P)/sha.elf --seed 7 --mispredict 0.06 --l1miss 0 --spike,7))
 
 # fixed seeds with stalls, wrong-path rates from 0.02 to 0.25, every program
