@@ -742,14 +742,26 @@ module tb_dsc_tsel;
   // Directed cases
   // ===========================================================================
 
-  task automatic case_throughput();
-    int start_uops, start_cycle;
-    trace_mode = 2'b01;
+  // Sixteen-uop lines with one live-in each, requested every cycle, no decode
+  task automatic full_lines(bit [1:0] threads);
+    trace_mode = threads;
     decode_mode = 2'b00;
     line_len_min = 16;
     line_len_max = 16;
     live_max = 1;
     request_rate = 100;
+  endtask
+
+  // Resolutions off, plenty of everything, pipe drained
+  task automatic end_case();
+    resolve_rate = 0;
+    set_avail(1);
+    drain();
+  endtask
+
+  task automatic case_throughput();
+    int start_uops, start_cycle;
+    full_lines(2'b01);
     run(10);
     start_uops = n_uops;
     start_cycle = cycle;
@@ -807,12 +819,7 @@ module tb_dsc_tsel;
   // uops drained, still takes full bundles
   task automatic case_minimum_caps();
     int start_uops;
-    trace_mode = 2'b01;
-    decode_mode = 2'b00;
-    line_len_min = 16;
-    line_len_max = 16;
-    live_max = 1;
-    request_rate = 100;
+    full_lines(2'b01);
     set_avail(1);
     avail_if.rows_used[0] = 6'd1;
     avail_if.tail_slots[0] = 3'd1;
@@ -825,8 +832,7 @@ module tb_dsc_tsel;
     if (n_uops_thread[0] - start_uops < 300)
       fail($sformatf("thread 0 at the smallest caps renamed %0d uops in 300 cycles",
                      n_uops_thread[0] - start_uops));
-    set_avail(1);
-    drain();
+    end_case();
   endtask
 
   // A thread whose ROB cap is the register maximum stops at the ceiling, which
@@ -835,12 +841,7 @@ module tb_dsc_tsel;
     int start_uops[NumThreads];
     int held;
     int beyond;
-    trace_mode = 2'b11;
-    decode_mode = 2'b00;
-    line_len_min = 16;
-    line_len_max = 16;
-    live_max = 1;
-    request_rate = 100;
+    full_lines(2'b11);
     set_avail(1);
     ctrl_if.rob_cap[0] = '1;
     ctrl_if.sched_cap[0] = '1;
@@ -864,52 +865,37 @@ module tb_dsc_tsel;
                      n_uops_thread[1] - start_uops[1]));
     $display("full cap: thread 0 %0d uops, thread 1 %0d uops, %0d held at the ceiling",
              n_uops_thread[0] - start_uops[0], n_uops_thread[1] - start_uops[1], n_ceiling - held);
-    set_avail(1);
-    drain();
+    end_case();
   endtask
 
   // A repairing thread with one free row beside a three-slot tail row is
   // refused a bundle of five or six uops in the cycle of its partial flush
   task automatic case_flush_tail();
     int cuts;
-    trace_mode = 2'b01;
-    decode_mode = 2'b00;
-    line_len_min = 16;
-    line_len_max = 16;
-    live_max = 1;
-    request_rate = 100;
+    full_lines(2'b01);
     resolve_rate = 30;
     set_avail(1);
     avail_if.rows_free = 6'd1;
     avail_if.tail_slots[0] = 3'd3;
     cuts = n_tail_cut;
     run(3000);
-    resolve_rate = 0;
     if (n_tail_cut == cuts) fail("no bundle met a tail row closed by its partial flush");
-    set_avail(1);
-    drain();
+    end_case();
   endtask
 
   // A repairing thread whose squashed bundles would fill its bank room is
   // still picked in the cycle of its partial flush, since they no longer count
   task automatic case_repair_dead_bundles();
     int dead_fits;
-    trace_mode = 2'b01;
-    decode_mode = 2'b00;
-    line_len_min = 16;
-    line_len_max = 16;
-    live_max = 1;
-    request_rate = 100;
+    full_lines(2'b01);
     resolve_rate = 30;
     set_avail(1);
     avail_if.bank_free[0][0] = 5'd8;
     avail_if.bank_free[1][0] = 5'd8;
     dead_fits = n_dead_fit;
     run(3000);
-    resolve_rate = 0;
     if (n_dead_fit == dead_fits) fail("no repair pick that squashed bundles would have refused");
-    set_avail(1);
-    drain();
+    end_case();
   endtask
 
   // ===========================================================================
