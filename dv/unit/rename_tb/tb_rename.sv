@@ -163,27 +163,31 @@ module tb_rename;
     return ($urandom % 100) < percent;
   endfunction
 
-  function automatic areg_ref_t int_reg(bit allow_x0);
+  function automatic areg_ref_t int_reg(bit allow_x0, bit tight);
     areg_ref_t r;
-    int pool = small_pool ? 4 : 8;
+    int pool = tight ? 4 : 8;
     r.valid = 1'b1;
     r.areg.fp = 1'b0;
     r.areg.num = 5'(1 + $urandom % (pool - 1));
     if (allow_x0 && chance(5)) r.areg.num = 5'd0;
-    if (!small_pool && chance(4)) r.areg.num = 5'(1 + $urandom % 31);
+    if (!tight && chance(4)) r.areg.num = 5'(1 + $urandom % 31);
     return r;
   endfunction
 
-  function automatic areg_ref_t fp_reg();
+  function automatic areg_ref_t fp_reg(bit tight);
     areg_ref_t r;
     r.valid = 1'b1;
     r.areg.fp = 1'b1;
-    r.areg.num = 5'($urandom % (small_pool ? 2 : 6));
-    if (!small_pool && chance(4)) r.areg.num = 5'($urandom % 32);
+    r.areg.num = 5'($urandom % (tight ? 2 : 6));
+    if (!tight && chance(4)) r.areg.num = 5'($urandom % 32);
     return r;
   endfunction
 
-  function automatic uop_t random_uop(fu_e fu, logic [PcWidth-1:0] pc);
+  // Built once, out of line, rather than copied into each caller. A function
+  // kept out of line must not read the testbench's variables, so the pool
+  // size comes in as an argument.
+  function automatic uop_t random_uop(fu_e fu, logic [PcWidth-1:0] pc, bit tight);
+    /*verilator no_inline_task*/
     uop_t u;
     u = '0;
     u.pc = pc;
@@ -193,39 +197,39 @@ module tb_rename;
     u.imm = imm_t'($urandom);
     case (fu)
       FuAlu, FuMul, FuDiv: begin
-        u.dst = int_reg(1'b1);
-        u.src[0] = int_reg(1'b1);
-        if (chance(60)) u.src[1] = int_reg(1'b1);
+        u.dst = int_reg(1'b1, tight);
+        u.src[0] = int_reg(1'b1, tight);
+        if (chance(60)) u.src[1] = int_reg(1'b1, tight);
       end
       FuLoad: begin
-        u.dst = chance(80) ? int_reg(1'b1) : fp_reg();
-        u.src[0] = int_reg(1'b0);
+        u.dst = chance(80) ? int_reg(1'b1, tight) : fp_reg(tight);
+        u.src[0] = int_reg(1'b0, tight);
       end
       FuStore: begin
-        u.src[0] = int_reg(1'b0);
-        u.src[1] = chance(75) ? int_reg(1'b1) : fp_reg();
+        u.src[0] = int_reg(1'b0, tight);
+        u.src[1] = chance(75) ? int_reg(1'b1, tight) : fp_reg(tight);
       end
       FuFpu, FuFdiv: begin
-        u.dst = chance(85) ? fp_reg() : int_reg(1'b1);
-        u.src[0] = chance(90) ? fp_reg() : int_reg(1'b0);
-        if (chance(70)) u.src[1] = fp_reg();
-        if (chance(25)) u.src[2] = fp_reg();
+        u.dst = chance(85) ? fp_reg(tight) : int_reg(1'b1, tight);
+        u.src[0] = chance(90) ? fp_reg(tight) : int_reg(1'b0, tight);
+        if (chance(70)) u.src[1] = fp_reg(tight);
+        if (chance(25)) u.src[2] = fp_reg(tight);
       end
       FuBr: begin
-        u.src[0] = int_reg(1'b1);
-        u.src[1] = int_reg(1'b1);
+        u.src[0] = int_reg(1'b1, tight);
+        u.src[1] = int_reg(1'b1, tight);
         u.pred_taken = 1'($urandom);
       end
       FuJal: begin
         if (chance(70)) u.dst = '{valid: 1'b1, areg: '{fp: 1'b0, num: 5'd1}};
       end
       FuJalr: begin
-        u.src[0] = int_reg(1'b0);
+        u.src[0] = int_reg(1'b0, tight);
         if (chance(50)) u.dst = '{valid: 1'b1, areg: '{fp: 1'b0, num: 5'd1}};
       end
       FuCsr: begin
-        u.dst = int_reg(1'b1);
-        u.src[0] = int_reg(1'b1);
+        u.dst = int_reg(1'b1, tight);
+        u.src[0] = int_reg(1'b1, tight);
       end
       default: ;
     endcase
@@ -291,7 +295,7 @@ module tb_rename;
       end else if (branches < branch_limit && chance(branch_percent)) begin
         fu = FuBr;
       end
-      uops[count] = random_uop(fu, pc + PcWidth'(4 * count));
+      uops[count] = random_uop(fu, pc + PcWidth'(4 * count), small_pool);
       if (fu == FuBr) exit_slot[branches++] = count;
       count++;
       if (branches == TraceMaxBranches || fu == FuJalr) break;
@@ -394,7 +398,7 @@ module tb_rename;
         else if (has_control && i == group_size - 1) fu = last_fu;
         s.lane = '0;
         s.lane.valid = 1'b1;
-        s.lane.uop = random_uop(fu, pc);
+        s.lane.uop = random_uop(fu, pc, small_pool);
         s.lane.fetch_id = fetch_id_t'($urandom);
         s.lane.block_start = (g == 0 && i == 0);
         s.lane.block_end = (g == groups - 1 && i == group_size - 1) || (has_control && last_fu == FuJalr &&
@@ -1217,62 +1221,12 @@ module tb_rename;
     end
   endtask
 
-  // ===========================================================================
-  // Phases
-  // ===========================================================================
-
-  task automatic run(int cycles);
-    repeat (cycles) do_cycle();
-  endtask
-
-  task automatic drain();
-    bit save_bundles = run_bundles;
-    int save_res = resolve_percent;
-    int save_commit = commit_percent;
-    int save_flush = flush_per_mille;
-    int spent = 0;
-    finishing = 1'b1;
-    while ((stream[0].size() > 0 && stream[0][0].trace && !stream[0][0].lane.trace_start) ||
-           (stream[1].size() > 0 && stream[1][0].trace && !stream[1][0].lane.trace_start)) begin
-      do_cycle();
-      if (++spent == 500) break;
-    end
-    finishing = 1'b0;
-    spent = 0;
-    run_bundles = 1'b0;
-    run_resolve = 1'b1;
-    run_commit = 1'b1;
-    resolve_percent = 100;
-    commit_percent = 100;
-    flush_per_mille = 0;
-    while ((model.window[0].size() > 0 || model.window[1].size() > 0 || expected.size() > 0) &&
-           spent < 2000) begin
-      do_cycle();
-      spent++;
-    end
-    if (spent == 2000) fail("drain", "the threads did not drain within 2000 cycles");
-    for (int t = 0; t < NumThreads; t++) begin
-      if (model.live_ckpts(t) != 0)
-        fail("model", $sformatf("thread %0d holds checkpoints after draining", t));
-      if (model.free_count(
-              t, ClassInt
-          ) != IntPregsPerThr - 31 || model.free_count(
-              t, ClassFp
-          ) != FpPregsPerThr - 32)
-        fail("model", $sformatf("thread %0d free lists short after draining", t));
-    end
-    run_bundles = save_bundles;
-    resolve_percent = save_res;
-    commit_percent = save_commit;
-    flush_per_mille = save_flush;
-  endtask
-
   // Decode group of one conditional branch
   task automatic push_branch_group(int t, bit front);
     stream_lane_t s;
     s.lane = '0;
     s.lane.valid = 1'b1;
-    s.lane.uop = random_uop(FuBr, pc_t'($urandom));
+    s.lane.uop = random_uop(FuBr, pc_t'($urandom), small_pool);
     s.lane.block_start = 1'b1;
     s.lane.block_end = 1'b1;
     s.trace = 1'b0;
@@ -1300,13 +1254,128 @@ module tb_rename;
     check_outputs();
   endtask
 
+  // ===========================================================================
+  // Cycle engine
+  // ===========================================================================
+
+  // Every cycle, and every line or branch group added by the directed cases,
+  // is run by the one process below. Verilator copies a task into each of its
+  // call sites, and the cycle tasks cannot be kept out of line because they
+  // use the testbench's variables, so the sequence only requests steps and
+  // never calls these tasks itself.
+  typedef enum {
+    StepRandom,
+    StepQuiet,
+    StepDirected,
+    StepLine,
+    StepBranchFront,
+    StepBranchBack
+  } step_kind_e;
+
+  step_kind_e step_kind = StepRandom;
+  int         step_thread = 0;
+  int         step_lanes = 0;
+  int         step_resolve = -1;
+  bit         step_due = 1'b0;
+
+  task automatic step(step_kind_e kind, int t = 0, int n = 0, int resolve_index = -1);
+    step_kind = kind;
+    step_thread = t;
+    step_lanes = n;
+    step_resolve = resolve_index;
+    step_due = 1'b1;
+    wait (!step_due);
+  endtask
+
+  initial begin
+    forever begin
+      bit save_bundles;
+      bit save_resolve;
+      bit save_commit;
+      wait (step_due);
+
+      // Quiet cycle: no bundles, resolutions or commits
+      save_bundles = run_bundles;
+      save_resolve = run_resolve;
+      save_commit  = run_commit;
+      if (step_kind == StepQuiet) begin
+        run_bundles = 1'b0;
+        run_resolve = 1'b0;
+        run_commit  = 1'b0;
+      end
+
+      case (step_kind)
+        StepDirected:    directed_cycle(step_thread, step_lanes, step_resolve);
+        StepLine:        make_line(step_thread);
+        StepBranchFront: push_branch_group(step_thread, 1'b1);
+        StepBranchBack:  push_branch_group(step_thread, 1'b0);
+        default:         do_cycle();
+      endcase
+
+      run_bundles = save_bundles;
+      run_resolve = save_resolve;
+      run_commit  = save_commit;
+      step_due    = 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Phases
+  // ===========================================================================
+
+  task automatic run(int cycles);
+    repeat (cycles) step(StepRandom);
+  endtask
+
+  task automatic drain();
+    bit save_bundles = run_bundles;
+    int save_res = resolve_percent;
+    int save_commit = commit_percent;
+    int save_flush = flush_per_mille;
+    int spent = 0;
+    finishing = 1'b1;
+    while ((stream[0].size() > 0 && stream[0][0].trace && !stream[0][0].lane.trace_start) ||
+           (stream[1].size() > 0 && stream[1][0].trace && !stream[1][0].lane.trace_start)) begin
+      step(StepRandom);
+      if (++spent == 500) break;
+    end
+    finishing = 1'b0;
+    spent = 0;
+    run_bundles = 1'b0;
+    run_resolve = 1'b1;
+    run_commit = 1'b1;
+    resolve_percent = 100;
+    commit_percent = 100;
+    flush_per_mille = 0;
+    while ((model.window[0].size() > 0 || model.window[1].size() > 0 || expected.size() > 0) &&
+           spent < 2000) begin
+      step(StepRandom);
+      spent++;
+    end
+    if (spent == 2000) fail("drain", "the threads did not drain within 2000 cycles");
+    for (int t = 0; t < NumThreads; t++) begin
+      if (model.live_ckpts(t) != 0)
+        fail("model", $sformatf("thread %0d holds checkpoints after draining", t));
+      if (model.free_count(
+              t, ClassInt
+          ) != IntPregsPerThr - 31 || model.free_count(
+              t, ClassFp
+          ) != FpPregsPerThr - 32)
+        fail("model", $sformatf("thread %0d free lists short after draining", t));
+    end
+    run_bundles = save_bundles;
+    resolve_percent = save_res;
+    commit_percent = save_commit;
+    flush_per_mille = save_flush;
+  endtask
+
   // Checkpoints taken and freed on each path, then a trace whose first exit
   // resolves before its second exit is renamed
   task automatic directed_checkpoints(int t);
     stream[t].delete();
     for (int k = 0; k < 20; k++) begin
-      push_branch_group(t, 1'b0);
-      directed_cycle(t, 1, -1);
+      step(StepBranchBack, t);
+      step(StepDirected, t, 1, -1);
     end
     drain();
     probe_checkpoints(t);
@@ -1315,8 +1384,8 @@ module tb_rename;
     for (int k = 0; k < 20; k++) begin
       forced_count = 4;
       forced_branches = '{1};
-      make_line(t);
-      directed_cycle(t, 4, -1);
+      step(StepLine, t);
+      step(StepDirected, t, 4, -1);
     end
     forced_count = 0;
     drain();
@@ -1325,19 +1394,19 @@ module tb_rename;
 
     forced_count = 16;
     forced_branches = '{1, 8};
-    make_line(t);
+    step(StepLine, t);
     forced_count = 4;
     forced_branches = '{1};
-    make_line(t);
+    step(StepLine, t);
     forced_count = 0;
-    directed_cycle(t, 6, -1);
-    repeat (latency + 2) directed_cycle(t, 0, -1);
-    directed_cycle(t, 0, 1);
-    repeat (3) directed_cycle(t, 0, -1);
-    directed_cycle(t, 6, -1);
-    directed_cycle(t, 4, -1);
-    directed_cycle(t, 4, -1);
-    repeat (latency + 2) directed_cycle(t, 0, -1);
+    step(StepDirected, t, 6, -1);
+    repeat (latency + 2) step(StepDirected, t, 0, -1);
+    step(StepDirected, t, 0, 1);
+    repeat (3) step(StepDirected, t, 0, -1);
+    step(StepDirected, t, 6, -1);
+    step(StepDirected, t, 4, -1);
+    step(StepDirected, t, 4, -1);
+    repeat (latency + 2) step(StepDirected, t, 0, -1);
     drain();
     probe_checkpoints(t);
     drain();
@@ -1347,14 +1416,14 @@ module tb_rename;
     for (int exit_slot = 1; exit_slot <= 2; exit_slot++) begin
       forced_count = 4;
       forced_branches.delete();
-      make_line(t);
+      step(StepLine, t);
       forced_count = 8;
       forced_branches = '{exit_slot};
-      make_line(t);
+      step(StepLine, t);
       forced_count = 0;
-      directed_cycle(t, 6, -1);
-      directed_cycle(t, 6, -1);
-      repeat (latency + 2) directed_cycle(t, 0, -1);
+      step(StepDirected, t, 6, -1);
+      step(StepDirected, t, 6, -1);
+      repeat (latency + 2) step(StepDirected, t, 0, -1);
       drain();
     end
 
@@ -1363,41 +1432,41 @@ module tb_rename;
     // finds none when it shares the bundle or follows in the next cycle
     for (int variant = 0; variant < 2; variant++) begin
       for (int k = 0; k < CkptsPerThread - 1; k++) begin
-        push_branch_group(t, 1'b0);
-        directed_cycle(t, 1, -1);
+        step(StepBranchBack, t);
+        step(StepDirected, t, 1, -1);
       end
       forced_branches.delete();
       forced_count = 3;
-      if (variant == 1) make_line(t);
-      make_line(t);
+      if (variant == 1) step(StepLine, t);
+      step(StepLine, t);
       forced_count = 4;
       forced_branches = '{0};
-      make_line(t);
+      step(StepLine, t);
       forced_count = 0;
-      repeat (latency + 2) directed_cycle(t, 0, -1);
-      directed_cycle(t, variant == 1 ? 6 : 3, -1);
-      directed_cycle(t, 4, -1);
-      repeat (latency + 2) directed_cycle(t, 0, -1);
+      repeat (latency + 2) step(StepDirected, t, 0, -1);
+      step(StepDirected, t, variant == 1 ? 6 : 3, -1);
+      step(StepDirected, t, 4, -1);
+      repeat (latency + 2) step(StepDirected, t, 0, -1);
       drain();
     end
 
     // A trace that finds every checkpoint taken at its start goes on without
     // one, even when one frees before its branch reaches R1
     for (int k = 0; k < CkptsPerThread; k++) begin
-      push_branch_group(t, 1'b0);
-      directed_cycle(t, 1, -1);
+      step(StepBranchBack, t);
+      step(StepDirected, t, 1, -1);
     end
     forced_count = 16;
     forced_branches = '{8};
-    make_line(t);
+    step(StepLine, t);
     forced_count = 0;
-    repeat (latency + 2) directed_cycle(t, 0, -1);
-    directed_cycle(t, 6, -1);
-    directed_cycle(t, 0, 0);
-    repeat (3) directed_cycle(t, 0, -1);
-    directed_cycle(t, 6, -1);
-    directed_cycle(t, 4, -1);
-    repeat (latency + 2) directed_cycle(t, 0, -1);
+    repeat (latency + 2) step(StepDirected, t, 0, -1);
+    step(StepDirected, t, 6, -1);
+    step(StepDirected, t, 0, 0);
+    repeat (3) step(StepDirected, t, 0, -1);
+    step(StepDirected, t, 6, -1);
+    step(StepDirected, t, 4, -1);
+    repeat (latency + 2) step(StepDirected, t, 0, -1);
     drain();
   endtask
 
@@ -1405,18 +1474,9 @@ module tb_rename;
   task automatic probe_checkpoints(int t);
     int seen_before = ckpts_seen;
     run_resolve = 1'b0;
-    for (int k = 0; k <= CkptsPerThread; k++) push_branch_group(t, 1'b1);
-    for (int k = 0; k <= CkptsPerThread; k++) begin
-      int live;
-      @(negedge clk);
-      cycle++;
-      idle_inputs();
-      drive_arch_map();
-      present_bundle(t, 1, live);
-      #1;
-      check_outputs();
-    end
-    repeat (latency + 1) do_cycle_quiet();
+    for (int k = 0; k <= CkptsPerThread; k++) step(StepBranchFront, t);
+    for (int k = 0; k <= CkptsPerThread; k++) step(StepDirected, t, 1, -1);
+    repeat (latency + 1) step(StepQuiet);
     if (ckpts_seen - seen_before != CkptsPerThread)
       fail("ckpt", $sformatf(
            "thread %0d gave %0d checkpoints to 17 branches after draining, expected 16",
@@ -1426,26 +1486,13 @@ module tb_rename;
 
     // A resolution frees its checkpoint in the next cycle, so a capture then
     // finds none and a capture one cycle later takes it
-    directed_cycle(t, 0, 0);
-    push_branch_group(t, 1'b1);
-    push_branch_group(t, 1'b1);
-    directed_cycle(t, 1, -1);
-    directed_cycle(t, 1, -1);
-    repeat (latency + 1) directed_cycle(t, 0, -1);
+    step(StepDirected, t, 0, 0);
+    step(StepBranchFront, t);
+    step(StepBranchFront, t);
+    step(StepDirected, t, 1, -1);
+    step(StepDirected, t, 1, -1);
+    repeat (latency + 1) step(StepDirected, t, 0, -1);
     run_resolve = 1'b1;
-  endtask
-
-  task automatic do_cycle_quiet();
-    bit save = run_bundles;
-    bit save_res = run_resolve;
-    bit save_commit = run_commit;
-    run_bundles = 1'b0;
-    run_resolve = 1'b0;
-    run_commit  = 1'b0;
-    do_cycle();
-    run_bundles = save;
-    run_resolve = save_res;
-    run_commit  = save_commit;
   endtask
 
   // ===========================================================================
@@ -1478,8 +1525,7 @@ module tb_rename;
     // Checkpoint allocation and release, directed
     $display("phase checkpoints-directed");
     drain();
-    directed_checkpoints(0);
-    directed_checkpoints(1);
+    for (int t = 0; t < NumThreads; t++) directed_checkpoints(t);
 
     // Mixed traffic, both threads, with flushes and a reset in mid-traffic
     $display("phase mixed");
@@ -1497,8 +1543,7 @@ module tb_rename;
     run_resolve = 1'b1;
     run(400);
     drain();
-    probe_checkpoints(0);
-    probe_checkpoints(1);
+    for (int t = 0; t < NumThreads; t++) probe_checkpoints(t);
     drain();
     branch_percent  = 12;
     flush_per_mille = 3;
