@@ -163,31 +163,27 @@ module tb_rename;
     return ($urandom % 100) < percent;
   endfunction
 
-  function automatic areg_ref_t int_reg(bit allow_x0, bit tight);
+  function automatic areg_ref_t int_reg(bit allow_x0);
     areg_ref_t r;
-    int pool = tight ? 4 : 8;
+    int pool = small_pool ? 4 : 8;
     r.valid = 1'b1;
     r.areg.fp = 1'b0;
     r.areg.num = 5'(1 + $urandom % (pool - 1));
     if (allow_x0 && chance(5)) r.areg.num = 5'd0;
-    if (!tight && chance(4)) r.areg.num = 5'(1 + $urandom % 31);
+    if (!small_pool && chance(4)) r.areg.num = 5'(1 + $urandom % 31);
     return r;
   endfunction
 
-  function automatic areg_ref_t fp_reg(bit tight);
+  function automatic areg_ref_t fp_reg();
     areg_ref_t r;
     r.valid = 1'b1;
     r.areg.fp = 1'b1;
-    r.areg.num = 5'($urandom % (tight ? 2 : 6));
-    if (!tight && chance(4)) r.areg.num = 5'($urandom % 32);
+    r.areg.num = 5'($urandom % (small_pool ? 2 : 6));
+    if (!small_pool && chance(4)) r.areg.num = 5'($urandom % 32);
     return r;
   endfunction
 
-  // Built once, out of line, rather than copied into each caller. A function
-  // kept out of line must not read the testbench's variables, so the pool
-  // size comes in as an argument.
-  function automatic uop_t random_uop(fu_e fu, logic [PcWidth-1:0] pc, bit tight);
-    /*verilator no_inline_task*/
+  function automatic uop_t random_uop(fu_e fu, logic [PcWidth-1:0] pc);
     uop_t u;
     u = '0;
     u.pc = pc;
@@ -197,39 +193,39 @@ module tb_rename;
     u.imm = imm_t'($urandom);
     case (fu)
       FuAlu, FuMul, FuDiv: begin
-        u.dst = int_reg(1'b1, tight);
-        u.src[0] = int_reg(1'b1, tight);
-        if (chance(60)) u.src[1] = int_reg(1'b1, tight);
+        u.dst = int_reg(1'b1);
+        u.src[0] = int_reg(1'b1);
+        if (chance(60)) u.src[1] = int_reg(1'b1);
       end
       FuLoad: begin
-        u.dst = chance(80) ? int_reg(1'b1, tight) : fp_reg(tight);
-        u.src[0] = int_reg(1'b0, tight);
+        u.dst = chance(80) ? int_reg(1'b1) : fp_reg();
+        u.src[0] = int_reg(1'b0);
       end
       FuStore: begin
-        u.src[0] = int_reg(1'b0, tight);
-        u.src[1] = chance(75) ? int_reg(1'b1, tight) : fp_reg(tight);
+        u.src[0] = int_reg(1'b0);
+        u.src[1] = chance(75) ? int_reg(1'b1) : fp_reg();
       end
       FuFpu, FuFdiv: begin
-        u.dst = chance(85) ? fp_reg(tight) : int_reg(1'b1, tight);
-        u.src[0] = chance(90) ? fp_reg(tight) : int_reg(1'b0, tight);
-        if (chance(70)) u.src[1] = fp_reg(tight);
-        if (chance(25)) u.src[2] = fp_reg(tight);
+        u.dst = chance(85) ? fp_reg() : int_reg(1'b1);
+        u.src[0] = chance(90) ? fp_reg() : int_reg(1'b0);
+        if (chance(70)) u.src[1] = fp_reg();
+        if (chance(25)) u.src[2] = fp_reg();
       end
       FuBr: begin
-        u.src[0] = int_reg(1'b1, tight);
-        u.src[1] = int_reg(1'b1, tight);
+        u.src[0] = int_reg(1'b1);
+        u.src[1] = int_reg(1'b1);
         u.pred_taken = 1'($urandom);
       end
       FuJal: begin
         if (chance(70)) u.dst = '{valid: 1'b1, areg: '{fp: 1'b0, num: 5'd1}};
       end
       FuJalr: begin
-        u.src[0] = int_reg(1'b0, tight);
+        u.src[0] = int_reg(1'b0);
         if (chance(50)) u.dst = '{valid: 1'b1, areg: '{fp: 1'b0, num: 5'd1}};
       end
       FuCsr: begin
-        u.dst = int_reg(1'b1, tight);
-        u.src[0] = int_reg(1'b1, tight);
+        u.dst = int_reg(1'b1);
+        u.src[0] = int_reg(1'b1);
       end
       default: ;
     endcase
@@ -295,7 +291,7 @@ module tb_rename;
       end else if (branches < branch_limit && chance(branch_percent)) begin
         fu = FuBr;
       end
-      uops[count] = random_uop(fu, pc + PcWidth'(4 * count), small_pool);
+      uops[count] = random_uop(fu, pc + PcWidth'(4 * count));
       if (fu == FuBr) exit_slot[branches++] = count;
       count++;
       if (branches == TraceMaxBranches || fu == FuJalr) break;
@@ -398,7 +394,7 @@ module tb_rename;
         else if (has_control && i == group_size - 1) fu = last_fu;
         s.lane = '0;
         s.lane.valid = 1'b1;
-        s.lane.uop = random_uop(fu, pc, small_pool);
+        s.lane.uop = random_uop(fu, pc);
         s.lane.fetch_id = fetch_id_t'($urandom);
         s.lane.block_start = (g == 0 && i == 0);
         s.lane.block_end = (g == groups - 1 && i == group_size - 1) || (has_control && last_fu == FuJalr &&
@@ -1226,7 +1222,7 @@ module tb_rename;
     stream_lane_t s;
     s.lane = '0;
     s.lane.valid = 1'b1;
-    s.lane.uop = random_uop(FuBr, pc_t'($urandom), small_pool);
+    s.lane.uop = random_uop(FuBr, pc_t'($urandom));
     s.lane.block_start = 1'b1;
     s.lane.block_end = 1'b1;
     s.trace = 1'b0;
