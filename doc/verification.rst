@@ -500,11 +500,50 @@ measured.
 8.4 Rename Testbench
 --------------------
 
-``test-rename_tb`` verilates 2.1 MB of source into 145 MB of C++, because
-every call of its cycle tasks is inlined into the test sequence, and Verilator
-cannot keep them apart since they use the testbench's own variables. Its four
-compile groups take about 112 CPU seconds each at -O0 and verilation 77, and
-each of its four seeds runs for 72 to 87 CPU seconds. The seeds now run side
+Verilator copies a task into each of its call sites, and it cannot keep a
+task out of line when the task uses the testbench's variables. The test
+sequence of ``test-rename_tb`` called its cycle tasks from about a hundred
+places, so 2.1 MB of source verilated into 145 MB of C++, and its build set the
+time of the unit lane in section 8.1. The sequence now asks one engine process
+for every cycle, and for every trace line and branch group of the directed
+cases, and only the engine calls the cycle tasks. Every phase, directed case,
+check and seed is kept. Each seed draws the same random values in the same
+order as before, so it renames the same traffic and prints the same counts.
+
+The build and the seeds before and after the change are compared in the
+following table. Each build was made by ``make build-rename_tb`` with no
+ccache hits and timed by ``time``, and verilation is the CPU time that
+Verilator reports. The seeds ran four side by side, as ``make
+test-rename_tb`` runs them, and their CPU times are those Verilator reports.
+Every figure was taken on the shared machine at loads of 20 to 70, so the
+wall times say little.
+
+========================  ==========  ==========
+Figure                    Before      After
+========================  ==========  ==========
+C++ (MB)                       145.0        19.5
+C++ files                        155          63
+Verilation (CPU s)                64          24
+Build in all (CPU s)             577         125
+Build wall time (s)              322         241
+Seed 1 (CPU s)                  83.7        86.2
+Seed 2 (CPU s)                  83.2        84.0
+Seed 3 (CPU s)                  84.7        86.0
+Seed 4 (CPU s)                  85.9        83.3
+========================  ==========  ==========
+
+Most of the C++ that remains is the rename block itself. The seeds run side
 by side, so the run takes one seed's time rather than four (481 s against
-1,020 s one after the other, both on the shared machine). The build is
-unchanged, and it would shrink only with one call site for the cycle task.
+1,020 s one after the other, both on the shared machine). At about 85 CPU
+seconds a seed, the run now takes longer than the build.
+
+The test was checked against deliberate faults from the mutant table, each
+applied to a copy of the RTL and run on seed 1 with the testbench before and
+after the change. The results are given in the following table.
+
+=================================  ===================  ===================
+Fault                              Before               After
+=================================  ===================  ===================
+dsc_rat, in-bundle bypass off      FAIL, 3,389 errors   FAIL, 3,389 errors
+                                   (src)                (src)
+=================================  ===================  ===================
