@@ -541,9 +541,13 @@ The test was checked against deliberate faults from the mutant table, each
 applied to a copy of the RTL and run on seed 1 with the testbench before and
 after the change. The results are given in the following table.
 
-=================================  ===================  ===================
-Fault                              Before               After
-=================================  ===================  ===================
-dsc_rat, in-bundle bypass off      FAIL, 3,389 errors   FAIL, 3,389 errors
-                                   (src)                (src)
-=================================  ===================  ===================
+======================================  ====================  ====================
+Fault                                   Before                After
+======================================  ====================  ====================
+dsc_rat, in-bundle bypass off           FAIL, 3,389 errors    FAIL, 3,389 errors
+                                        (src)                 (src)
+dsc_free, full flush on valid or all    FAIL from cycle       FAIL from cycle
+                                        10,481 (avail, dst),  10,481 (avail, dst),
+                                        stopped in 10,488 by  stopped in 10,488 by
+                                        a_count_bound         a_count_bound
+======================================  ====================  ====================
