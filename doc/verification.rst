@@ -550,4 +550,12 @@ dsc_free, full flush on valid or all    FAIL from cycle       FAIL from cycle
                                         10,481 (avail, dst),  10,481 (avail, dst),
                                         stopped in 10,488 by  stopped in 10,488 by
                                         a_count_bound         a_count_bound
+dsc_ckpt, checkpoint never closed       Not run               FAIL, 4,860 errors
+                                                              (ckpt, ckpt-decode,
+                                                              ckpt-trace-start,
+                                                              ckpt-trace-later)
 ======================================  ====================  ====================
+
+On the first two faults the testbench printed the same log before and after
+the change. The checkpoint fault was run with the new testbench alone, to
+spare the shared machine another build of the old one.
