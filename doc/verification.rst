@@ -502,13 +502,16 @@ measured.
 
 Verilator copies a task into each of its call sites, and it cannot keep a
 task out of line when the task uses the testbench's variables. The test
-sequence of ``test-rename_tb`` called its cycle tasks from about a hundred
-places, so 2.1 MB of source verilated into 145 MB of C++, and its build set the
-time of the unit lane in section 8.1. The sequence now asks one engine process
-for every cycle, and for every trace line and branch group of the directed
-cases, and only the engine calls the cycle tasks. Every phase, directed case,
-check and seed is kept. Each seed draws the same random values in the same
-order as before, so it renames the same traffic and prints the same counts.
+sequence of ``test-rename_tb`` called its cycle tasks directly, and the C++
+held 75 copies of ``do_cycle``, 84 of ``directed_cycle`` and 242 of
+``check_outputs``. The 2.1 MB of source verilated into 145 MB of C++, and the
+build set the time of the unit lane in section 8.1.
+
+The sequence now asks one engine process for every cycle, and for every trace
+line and branch group of the directed cases, and only the engine calls the
+cycle tasks. Every phase, directed case, check and seed is kept. Each seed
+draws the same random values in the same order as before, so it renames the
+same traffic and prints the same counts.
 
 The build and the seeds before and after the change are compared in the
 following table. Each build was made by ``make build-rename_tb`` with no
