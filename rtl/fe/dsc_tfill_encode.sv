@@ -40,17 +40,13 @@ module dsc_tfill_encode
 
   typedef logic [ArchIndexWidth-1:0] arch_idx_t;
 
+  // Signed distance from a uop to the next one on its path
+  typedef logic [20:0] step_t;
+
   // Exits at or after the given one are still open
   function automatic logic [TraceExits-1:0] open_exits(logic [1:0] closed);
     return 4'b1111 << closed;
   endfunction
-
-  // A branch or jal immediate counts halfwords and never sets upper
-  // verilator lint_off UNUSEDSIGNAL
-  function automatic pc_t branch_target(pc_t pc, uimm_t imm);
-    return pc + pc_t'({{(PcWidth - 21) {imm.value[19]}}, imm.value, 1'b0});
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
 
   // ===========================================================================
   // State
@@ -76,10 +72,8 @@ module dsc_tfill_encode
   logic      [NumArchRegs-1:0] live_seen;
 
   pc_t                         last_pc;
-  logic                        last_rvc;
   fu_e                         last_fu;
-  uimm_t                       last_imm;
-  logic                        last_taken;
+  step_t                       last_step;
 
   // ===========================================================================
   // Entry selection
@@ -193,6 +187,14 @@ module dsc_tfill_encode
       entry_uop.fu
   ) || entry_bad || (!fresh && (entry_ctx != block_ctx)) || (block_over && !entry_end);
 
+  // The step to the next PC is chosen as the uop is taken, so the install only
+  // adds two registers. A branch or jal immediate counts halfwords.
+  logic  redirect;
+  step_t step_next;
+
+  assign redirect  = ((entry_uop.fu == FuBr) && entry_uop.pred_taken) || (entry_uop.fu == FuJal);
+  assign step_next = redirect ? {entry_uop.imm.value, 1'b0} : (entry_uop.rvc ? 21'd2 : 21'd4);
+
   // ===========================================================================
   // Block state
   // ===========================================================================
@@ -211,8 +213,10 @@ module dsc_tfill_encode
       .gated_clk  (encode_clk)
   );
 
+  // The gated clock ticks only in step cycles, so step is left out of the
+  // writes below to keep its fan-out off the late trace enable
   always_ff @(posedge encode_clk) begin
-    if (step && in_block) begin
+    if (in_block) begin
       if (fresh) begin
         line                  <= '0;
         block_ctx             <= entry_ctx;
@@ -242,14 +246,12 @@ module dsc_tfill_encode
       end
       live_seen  <= seen_next;
       segment    <= seg_now;
-      redirected <= ((entry_uop.fu == FuBr) && entry_uop.pred_taken) || (entry_uop.fu == FuJal);
+      redirected <= redirect;
       slots      <= index_wide + 5'd1;
       branches   <= closed + 2'((entry_uop.fu == FuBr) && (closed <= 2'd2));
       last_pc    <= entry_uop.pc;
-      last_rvc   <= entry_uop.rvc;
       last_fu    <= entry_uop.fu;
-      last_imm   <= entry_uop.imm;
-      last_taken <= entry_uop.pred_taken;
+      last_step  <= step_next;
     end
   end
 
@@ -317,13 +319,7 @@ module dsc_tfill_encode
     end
   end
 
-  always_comb begin
-    if (((last_fu == FuBr) && last_taken) || (last_fu == FuJal)) begin
-      next_pc = branch_target(last_pc, last_imm);
-    end else begin
-      next_pc = last_pc + (last_rvc ? pc_t'(2) : pc_t'(4));
-    end
-  end
+  assign next_pc = last_pc + pc_t'({{(PcWidth - 21) {last_step[20]}}, last_step});
 
   always_comb begin
     fill_if.line                    = line;
