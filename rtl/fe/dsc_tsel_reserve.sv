@@ -198,6 +198,12 @@ module dsc_tsel_reserve
     return budget_t'({2'b0, total}) - budget_t'({2'b0, used});
   endfunction
 
+  // Total against a cap raised to low and lowered to high, where low is below
+  // high. The cap meets a single compare and no clamp mux.
+  function automatic logic within_cap(amount_t total, amount_t cap, amount_t low, amount_t high);
+    return (total <= low) || ((total <= cap) && (total <= high));
+  endfunction
+
   // Lane needs are single flags, so the count of the first k+1 lanes is kept
   // as a thermometer (bit j set for at least j+1 flags) and met by a
   // thermometer of the budget, which leaves no adder after the lane window
@@ -244,12 +250,8 @@ module dsc_tsel_reserve
     logic    [BundleWidth-1:0][Needs-1:0] flag;
     therm_t  [BundleWidth-1:0][Needs-1:0] count;
 
-    assign rob_cap = (amount_t'(ctrl_if.rob_cap[t]) < amount_t'(RobCapFloor))
-        ? amount_t'(RobCapFloor)
-        : (amount_t'(ctrl_if.rob_cap[t]) > amount_t'(RobCapCeiling))
-        ? amount_t'(RobCapCeiling) : amount_t'(ctrl_if.rob_cap[t]);
-    assign sched_cap = (amount_t'(ctrl_if.sched_cap[t]) < amount_t'(SchedCapFloor))
-        ? amount_t'(SchedCapFloor) : amount_t'(ctrl_if.sched_cap[t]);
+    assign rob_cap = amount_t'(ctrl_if.rob_cap[t]);
+    assign sched_cap = amount_t'(ctrl_if.sched_cap[t]);
     assign rows_other = rows_for(fly_uops[Other], avail_if.tail_slots[Other]);
     assign int_left = remaining(amount_t'(avail_if.int_free[t]), fly_int[t]);
     assign fp_left = remaining(amount_t'(avail_if.fp_free[t]), fly_fp[t]);
@@ -325,12 +327,24 @@ module dsc_tsel_reserve
       // A flush in the select cycle closes the thread's tail row before the
       // bundle reaches D, so its free columns are not counted. The flush only
       // picks between compares that are already settled.
-      assign cap_ok_open = amount_t'(avail_if.rows_used[t]) + rows_own_open <= rob_cap;
-      assign cap_ok_cut = amount_t'(avail_if.rows_used[t]) + rows_own_cut <= rob_cap;
+      assign cap_ok_open = within_cap(
+          amount_t'(avail_if.rows_used[t]) + rows_own_open,
+          rob_cap,
+          amount_t'(RobCapFloor),
+          amount_t'(RobCapCeiling)
+      );
+      assign cap_ok_cut = within_cap(
+          amount_t'(avail_if.rows_used[t]) + rows_own_cut,
+          rob_cap,
+          amount_t'(RobCapFloor),
+          amount_t'(RobCapCeiling)
+      );
       assign free_ok_open = rows_own_open + rows_other <= amount_t'(avail_if.rows_free);
       assign free_ok_cut = rows_own_cut + rows_other <= amount_t'(avail_if.rows_free);
       assign rob_ok = tail_drop[t] ? (cap_ok_cut && free_ok_cut) : (cap_ok_open && free_ok_open);
-      assign sched_ok = (amount_t'(avail_if.sched_used[t]) + uops <= sched_cap);
+      assign sched_ok = within_cap(
+          amount_t'(avail_if.sched_used[t]) + uops, sched_cap, amount_t'(SchedCapFloor), '1
+      );
       for (genvar n = 0; n < Needs; n++) begin : g_room
         assign room[n] = fits_therm(count[k][n], below[n], budget[n][9]);
       end
