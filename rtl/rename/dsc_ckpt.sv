@@ -454,18 +454,19 @@ module dsc_ckpt
       // =======================================================================
 
       always_ff @(posedge clk) begin
-        if (|take) begin
+        if (take[0]) begin
+          map_q[t][c]   <= ckpt.snap[0];
+          trace_q[t][c] <= bundle.trace;
+        end else if (take[1]) begin
+          map_q[t][c]   <= ckpt.snap[1];
           trace_q[t][c] <= bundle.trace;
         end
       end
 
-      // The map snapshots arrive from the map table one cycle after R1
       always_ff @(posedge clk) begin
         if (capture_here && capture_q[0] && capture_id_q[0] == ckpt_id_t'(c)) begin
-          map_q[t][c]   <= ckpt.snap[0];
           heads_q[t][c] <= capture_heads_q[0];
         end else if (capture_here && capture_q[1] && capture_id_q[1] == ckpt_id_t'(c)) begin
-          map_q[t][c]   <= ckpt.snap[1];
           heads_q[t][c] <= capture_heads_q[1];
         end
       end

@@ -213,10 +213,6 @@ module tb_dsc_ckpt;
 
   ckpt_obj live[NumThreads][$];
   ckpt_obj by_id[NumThreads][CkptsPerThread];
-
-  // Checkpoints taken in the last R1, whose maps the next cycle brings
-  ckpt_obj snap_due[$];
-  int snap_due_index[$];
   ckpt_obj line_ref[NumThreads][2];
 
   res_item res_pool[NumThreads][$];
@@ -262,8 +258,6 @@ module tb_dsc_ckpt;
       commit_heads[t].fp_ptr = 8'(rnd_range(0, FpPregsPerThr - 1));
       arch[t] = {NumArchRegs{9'(rnd())}};
     end
-    snap_due.delete();
-    snap_due_index.delete();
     port_active = 1'b0;
     port_served = 0;
     rd_active   = 1'b0;
@@ -610,13 +604,6 @@ module tb_dsc_ckpt;
     rob_entry lane_entry[BundleWidth];
     age_t group_age;
 
-    // Maps of the checkpoints taken one cycle ago
-    foreach (snap_due[i]) begin
-      snap_due[i].snap = ckpt.snap[snap_due_index[i]];
-    end
-    snap_due.delete();
-    snap_due_index.delete();
-
     // Checkpoints that nothing holds are freed at this edge
     for (int th = 0; th < NumThreads; th++) begin
       foreach (live[th][i]) begin
@@ -736,8 +723,7 @@ module tb_dsc_ckpt;
             obj.open    = bundle.trace;
             obj.pending = '0;
             obj.trace   = bundle.trace;
-            snap_due.push_back(obj);
-            snap_due_index.push_back(bundle.trace ? starts : 0);
+            obj.snap    = ckpt.snap[bundle.trace ? starts : 0];
             obj.age_first = bundle.trace ? lane_entry[l].age : group_age;
             ints = 0;
             fps  = 0;
