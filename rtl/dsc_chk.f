@@ -15,3 +15,4 @@ sched/dsc_backend_chk.sv
 fe/dsc_tc_chk.sv
 fe/dsc_tfill_chk.sv
 fe/dsc_tsel_chk.sv
+top/dsc_top_chk.sv

@@ -179,7 +179,7 @@ TOP_STUB         := $(HARNESS_BUILD)/stub/dsc_top.sv
 TOP_HAS_RTL      := $(filter dsc_top,$(MODULES))
 TOP_RTL          := $(if $(TOP_HAS_RTL),,$(TOP_STUB))
 TOP_CPP          := top_main.cpp neighborhood.cpp measure.cpp front_end.cpp cluster.cpp lsq.cpp reference.cpp engine_ports.cpp \
-                    recovery_stats.cpp \
+                    recovery_stats.cpp checker_events.cpp \
                     $(HARNESS_SOURCES)
 TOP_DEFINES      := $(if $(filter lite,$(VARIANT)),-DDSC_LITE)
 TOP_PROGS        := prog
@@ -228,7 +228,7 @@ $(HARNESS_BUILD)/test_ports: $(HARNESS_DIR)/tests/test_ports.cpp $(HARNESS_DIR)/
 
 # Harness against the in-order stand-in engine
 NEIGHBORHOOD_CPP := neighborhood.cpp measure.cpp front_end.cpp cluster.cpp lsq.cpp reference.cpp engine_ports.cpp \
-                    recovery_stats.cpp
+                    recovery_stats.cpp checker_events.cpp
 $(HARNESS_BUILD)/test_neighborhood: $(HARNESS_DIR)/tests/test_neighborhood.cpp $(HARNESS_DIR)/tests/engine_double.cpp \
                                     $(HARNESS_DIR)/tests/engine_double.h $(addprefix $(HARNESS_DIR)/,$(NEIGHBORHOOD_CPP)) \
                                     $(wildcard $(HARNESS_DIR)/*.h) include/dsc_regs.h $(HARNESS_LIB)

@@ -68,7 +68,8 @@ const char *usage_text() {
          "  --expect-other-rate X      fail when the other thread keeps less than X of its rename rate\n"
          "  --pair-resolutions   hold a mispredict until the other thread has one to present with it\n"
          "  --asid-switch        give a thread a new address-space context at each sfence.vma\n"
-         "  --expect-corner NAME fail when the corner case NAME was never reached\n";
+         "  --expect-corner NAME fail when the corner case NAME was never reached\n"
+         "  --expect-event NAME  fail when the checkers never counted the event NAME\n";
 }
 
 // Per-thread miss rates default to --l1miss, and conflicts come with misses
@@ -145,6 +146,7 @@ bool parse_options(int argc, char **argv, Options &o, std::string &message) {
       else if (a == "--pair-resolutions") o.pair_resolutions = true;
       else if (a == "--asid-switch") o.asid_switch = true;
       else if (a == "--expect-corner") o.expect_corners.push_back(value("--expect-corner"));
+      else if (a == "--expect-event") o.expect_events.push_back(value("--expect-event"));
       else {
         message = "unknown option " + a;
         return false;
@@ -734,6 +736,7 @@ int Neighborhood::run() {
   if (!stop_ || stop_reason_ != "too many errors") {
     report_counters();
     report_replays();
+    report_checker_events();
   }
 
   // Thread results

@@ -81,6 +81,7 @@ struct Options {
   bool pair_resolutions = false;
   bool asid_switch = false;
   std::vector<std::string> expect_corners;
+  std::vector<std::string> expect_events;
 };
 
 void resolve_load_rates(Options &options);
@@ -404,6 +405,7 @@ class Neighborhood {
   void recovery_commit(ThreadState &t, const DynPtr &uop);
   void recovery_observe(const PinsIn &in, const PinsOut &out);
   void recovery_report();
+  void report_checker_events();
   void recovery_reset();
   Ctx recovery_context(unsigned thread) const;
   bool resolution_mispredicts(const ExecPtr &exec) const;

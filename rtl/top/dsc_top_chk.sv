@@ -1,0 +1,414 @@
+// =============================================================================
+// dsc_top_chk.sv : repair, wakeup and squash checks at the ports
+// =============================================================================
+
+module dsc_top_chk
+  import dsc_pkg::*;
+(
+    input logic                                 clk,
+    input logic                                 rst_n,
+`ifndef DSC_LITE
+    input logic                                 treq_valid,
+    input thread_t                              treq_thread,
+    input logic       [ NumThreads-1:0]         treq_ready,
+    input logic                                 tresp_valid,
+    input thread_t                              tresp_thread,
+    input logic                                 tresp_hit,
+    input logic                                 bundle_valid,
+    input thread_t                              bundle_thread,
+    input logic       [ NumThreads-1:0]         flush_all,
+`endif
+    input logic       [NumIssuePorts-1:0]       iss_valid,
+    input issue_t     [NumIssuePorts-1:0]       iss,
+    input poison_t                              poison_cancel,
+    input logic       [ NumThreads-1:0]         res_valid,
+    input resolve_t   [ NumThreads-1:0]         res,
+    input logic       [BundleWidth-1:0]         lsq_alloc_valid,
+    input lsq_alloc_t [BundleWidth-1:0]         lsq_alloc,
+    input logic       [ NumThreads-1:0]         flush_valid
+);
+
+  // Event counts and latencies go to the testbench, which prints them and
+  // fails a suite whose expected event never occurred
+  import "DPI-C" function void dsc_chk_event(
+    input string name,
+    input int    value
+  );
+
+  localparam int PortI0       = 0;
+  localparam int PortI3       = 3;
+  localparam int PortLd0      = 4;
+  localparam int PortLd1      = 5;
+  localparam int Candidates   = 32;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Resolutions and bundles
+  // ===========================================================================
+
+  logic [NumThreads-1:0] mispredict_shown;
+  logic [NumThreads-1:0] mispredict_taken;
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_resolution
+    assign mispredict_shown[t] = res_valid[t] && res[t].mispredict;
+    assign mispredict_taken[t] = mispredict_shown[t] && ((res[t].poison & poison_cancel) == '0)
+        && !flush_valid[t];
+  end
+
+  // ===========================================================================
+  // Squash of the D-stage bundle and select under a cancel
+  // ===========================================================================
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_flush
+    for (genvar i = 0; i < BundleWidth; i++) begin : g_lane
+      a_no_notice_in_flush :
+      assert property (flush_valid[t] |-> !(lsq_alloc_valid[i] && lsq_alloc[i].thread == thread_t'(t)));
+    end
+  end
+
+  for (genvar p = 0; p < NumIssuePorts; p++) begin : g_port
+    a_no_select_under_cancel :
+    assert property (iss_valid[p] |-> (iss[p].poison & poison_cancel) == '0);
+  end
+
+`ifndef DSC_LITE
+  // ===========================================================================
+  // Repair bound
+  // ===========================================================================
+
+  // A single trace-exit mispredict with a held checkpoint, whose correct-path
+  // request is taken in cycle 0 and hits in cycle 1, has its bundle in R1 by
+  // cycle 2. A trap in cycle 1 or a second mispredict of the thread before
+  // cycle 2 starts another recovery and leaves the event unchecked.
+  localparam int LatencyLimit = 63;
+
+  logic                  pair_taken;
+  logic [NumThreads-1:0] bundle_of;
+  logic [NumThreads-1:0] request_taken;
+  logic [NumThreads-1:0] hit_shown;
+  logic [NumThreads-1:0] repair_start;
+  logic [NumThreads-1:0] repair_first;
+  logic [NumThreads-1:0] repair_hit;
+  logic [NumThreads-1:0] repair_due;
+  logic [NumThreads-1:0] repair_pair;
+  logic [NumThreads-1:0][3:0] other_history;
+  logic                  r1_last_valid;
+  thread_t               r1_last_thread;
+
+  assign pair_taken = &mispredict_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r1_last_valid  <= 1'b0;
+      r1_last_thread <= '0;
+    end else begin
+      r1_last_valid  <= bundle_valid;
+      r1_last_thread <= bundle_thread;
+    end
+  end
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_repair
+    assign bundle_of[t] = bundle_valid && (bundle_thread == thread_t'(t));
+    assign request_taken[t] = treq_valid && (treq_thread == thread_t'(t)) && treq_ready[t];
+    assign hit_shown[t] = tresp_valid && (tresp_thread == thread_t'(t)) && tresp_hit;
+    assign repair_start[t] = mispredict_taken[t] && res[t].ckpt.valid && request_taken[t];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        repair_first[t] <= 1'b0;
+        repair_due[t]   <= 1'b0;
+        repair_pair[t]  <= 1'b0;
+        other_history[t] <= '0;
+      end else begin
+        repair_first[t] <= repair_start[t];
+        repair_due[t]   <= repair_hit[t];
+        if (repair_start[t]) repair_pair[t] <= pair_taken;
+        other_history[t] <= {other_history[t][2:0], mispredict_taken[NumThreads-1-t]};
+      end
+    end
+
+    assign repair_hit[t] = repair_first[t] && hit_shown[t] && !flush_all[t] && !mispredict_shown[t];
+
+    // R1 must take the bundle in cycle 1 or 2
+    a_repair_bound :
+    assert property (repair_hit[t] && !repair_pair[t] |-> ##[0:1] bundle_of[t])
+    else
+      $error(
+          "thread %0d: no bundle in R1 by cycle 2 of its repair; R1 in cycles 1 and 2 held %s%0d and %s%0d; other thread's mispredicts in cycles -2 to 1: %b",
+          t, r1_last_valid ? "thread " : "none ", r1_last_thread, bundle_valid ? "thread " : "none ",
+          bundle_thread, other_history[t]);
+
+    // The thread served first keeps cycle 2 when both threads resolve together
+    a_repair_bound_first :
+    assert property (repair_hit[t] && repair_pair[t] |-> ##[0:1] bundle_of[t]);
+
+    always_ff @(posedge clk) begin
+      if (rst_n && repair_due[t]) begin
+        if (repair_pair[t]) dsc_chk_event("repair-bound-first-of-two", t);
+        else dsc_chk_event("repair-bound", t);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Repair latency
+  // ===========================================================================
+
+  // Every accepted mispredict with a checkpoint reference is timed from its
+  // resolution to the first bundle of its thread in R1. Only those whose first
+  // correct-path request hit are recorded, apart for single resolutions and
+  // for each thread of a pair.
+  typedef enum logic [1:0] {
+    TimeIdle,
+    TimeRequest,
+    TimeResponse,
+    TimeBundle
+  } time_state_e;
+
+  time_state_e [NumThreads-1:0]       time_state;
+  logic        [NumThreads-1:0]       time_pair;
+  logic        [NumThreads-1:0][ 5:0] time_cycles;
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_latency
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush_all[t]) begin
+        time_state[t]  <= TimeIdle;
+        time_pair[t]   <= 1'b0;
+        time_cycles[t] <= '0;
+      end else if (mispredict_taken[t] && res[t].ckpt.valid) begin
+        time_state[t]  <= request_taken[t] ? TimeResponse : TimeRequest;
+        time_pair[t]   <= pair_taken;
+        time_cycles[t] <= 6'd1;
+      end else if (time_state[t] != TimeIdle) begin
+        time_cycles[t] <= time_cycles[t] + 6'd1;
+        if (time_cycles[t] == 6'(LatencyLimit)) time_state[t] <= TimeIdle;
+        else begin
+          unique case (time_state[t])
+            TimeRequest:  if (request_taken[t]) time_state[t] <= TimeResponse;
+            TimeResponse: time_state[t] <= hit_shown[t] ? TimeBundle : TimeIdle;
+            TimeBundle:   if (bundle_of[t]) time_state[t] <= TimeIdle;
+            default:      time_state[t] <= TimeIdle;
+          endcase
+        end
+        if (time_state[t] == TimeBundle && bundle_of[t]) begin
+          if (!time_pair[t]) dsc_chk_event("repair-latency-single", int'(time_cycles[t]));
+          else if (t == 0) dsc_chk_event("repair-latency-pair-thread-0", int'(time_cycles[t]));
+          else dsc_chk_event("repair-latency-pair-thread-1", int'(time_cycles[t]));
+        end
+      end
+    end
+  end
+`endif
+
+  // ===========================================================================
+  // Back-to-back ALU issue
+  // ===========================================================================
+
+  // An ALU uop on I0 to I3 that reads the destination of an ALU uop selected
+  // in the cycle before, in the same thread, was woken and selected in one
+  // cycle
+  logic      [PortI3:PortI0] alu_last;
+  thread_t   [PortI3:PortI0] alu_last_thread;
+  ptag_t     [PortI3:PortI0] alu_last_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alu_last        <= '0;
+      alu_last_thread <= '0;
+      alu_last_tag    <= '0;
+    end else begin
+      for (int p = PortI0; p <= PortI3; p++) begin
+        alu_last[p]        <= iss_valid[p] && iss[p].uop.fu == FuAlu && iss[p].dst_tag.valid;
+        alu_last_thread[p] <= iss[p].thread;
+        alu_last_tag[p]    <= iss[p].dst_tag.tag;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = PortI0; p <= PortI3; p++) begin
+        logic chained;
+        chained = 1'b0;
+        if (iss_valid[p] && iss[p].uop.fu == FuAlu) begin
+          for (int i = 0; i < NumSrcs; i++) begin
+            for (int q = PortI0; q <= PortI3; q++) begin
+              if (iss[p].src_tag[i].valid && alu_last[q] && alu_last_thread[q] == iss[p].thread
+                  && alu_last_tag[q] == iss[p].src_tag[i].tag) begin
+                chained = 1'b1;
+              end
+            end
+          end
+        end
+        if (chained) dsc_chk_event("alu-back-to-back", p);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Dispatch and wakeup in the cycle before a cancel
+  // ===========================================================================
+
+  // Loads by poison bit, from their select
+  logic      [PoisonWidth-1:0] load_known;
+  thread_t   [PoisonWidth-1:0] load_thread;
+  ptag_ref_t [PoisonWidth-1:0] load_tag;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_known  <= '0;
+      load_thread <= '0;
+      load_tag    <= '0;
+    end else begin
+      for (int p = PortLd0; p <= PortLd1; p++) begin
+        if (iss_valid[p] && iss[p].load_bit_valid) begin
+          load_known[iss[p].load_bit]  <= 1'b1;
+          load_thread[iss[p].load_bit] <= iss[p].thread;
+          load_tag[iss[p].load_bit]    <= iss[p].dst_tag;
+        end
+      end
+    end
+  end
+
+  // LSQ notices and ALU selects of the cycle before
+  logic       [BundleWidth-1:0]     notice_last;
+  lsq_alloc_t [BundleWidth-1:0]     notice_last_lane;
+  poison_t    [PortI3:PortI0]       alu_last_poison;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      notice_last      <= '0;
+      notice_last_lane <= '0;
+      alu_last_poison  <= '0;
+    end else begin
+      notice_last      <= lsq_alloc_valid;
+      notice_last_lane <= lsq_alloc;
+      for (int p = PortI0; p <= PortI3; p++) alu_last_poison[p] <= iss[p].poison;
+    end
+  end
+
+  // A memory uop announced in the cycle before its load's cancel is held as a
+  // candidate until it issues. It counts as a consumer when it names the
+  // load's destination at issue, which the LSQ notice does not carry.
+  logic      [Candidates-1:0] cand_valid;
+  thread_t   [Candidates-1:0] cand_thread;
+  rob_id_t   [Candidates-1:0] cand_rob_id;
+  ptag_t     [Candidates-1:0] cand_tag;
+  logic      [           4:0] cand_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cand_valid  <= '0;
+      cand_thread <= '0;
+      cand_rob_id <= '0;
+      cand_tag    <= '0;
+      cand_next   <= '0;
+    end else begin
+      logic    [Candidates-1:0] valid;
+      thread_t [Candidates-1:0] thread;
+      rob_id_t [Candidates-1:0] rob_id;
+      ptag_t   [Candidates-1:0] tag;
+      logic    [           4:0] next;
+      valid  = cand_valid;
+      thread = cand_thread;
+      rob_id = cand_rob_id;
+      tag    = cand_tag;
+      next   = cand_next;
+
+      // Flushed candidates leave
+      for (int e = 0; e < Candidates; e++) begin
+        if (flush_valid[thread[e]]) valid[e] = 1'b0;
+      end
+
+      // New candidates from this cycle's cancel
+      for (int b = 0; b < PoisonWidth; b++) begin
+        if (poison_cancel[b] && load_known[b] && load_tag[b].valid) begin
+          for (int i = 0; i < BundleWidth; i++) begin
+            if (notice_last[i] && notice_last_lane[i].thread == load_thread[b]
+                && !flush_valid[load_thread[b]]) begin
+              valid[next]  = 1'b1;
+              thread[next] = load_thread[b];
+              rob_id[next] = notice_last_lane[i].rob_id;
+              tag[next]    = load_tag[b].tag;
+              next         = next + 5'd1;
+              dsc_chk_event("notice-before-cancel", i);
+            end
+          end
+
+          // A single-cycle result selected in t+5 wakes its consumers with
+          // the load's poison in the cycle before the cancel
+          for (int p = PortI0; p <= PortI3; p++) begin
+            if (alu_last[p] && alu_last_poison[p][b]) dsc_chk_event("wakeup-before-cancel", p);
+          end
+        end
+      end
+
+      // Candidates that issue
+      for (int p = 0; p < NumIssuePorts; p++) begin
+        for (int e = 0; e < Candidates; e++) begin
+          if (iss_valid[p] && valid[e] && thread[e] == iss[p].thread && rob_id[e] == iss[p].rob_id) begin
+            for (int i = 0; i < NumSrcs; i++) begin
+              if (valid[e] && iss[p].src_tag[i].valid && iss[p].src_tag[i].tag == tag[e]) begin
+                dsc_chk_event("dispatch-before-cancel", p);
+                valid[e] = 1'b0;
+              end
+            end
+            valid[e] = 1'b0;
+          end
+        end
+      end
+
+      cand_valid  <= valid;
+      cand_thread <= thread;
+      cand_rob_id <= rob_id;
+      cand_tag    <= tag;
+      cand_next   <= next;
+    end
+  end
+
+  // ===========================================================================
+  // Mispredict beside a D-stage bundle
+  // ===========================================================================
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int t = 0; t < NumThreads; t++) begin
+        logic noticed;
+        noticed = 1'b0;
+        for (int i = 0; i < BundleWidth; i++) begin
+          if (lsq_alloc_valid[i] && lsq_alloc[i].thread == thread_t'(t)) noticed = 1'b1;
+        end
+        if (mispredict_taken[t] && noticed) dsc_chk_event("mispredict-beside-notice", t);
+      end
+    end
+  end
+
+endmodule
+
+bind dsc_top dsc_top_chk u_top_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+`ifndef DSC_LITE
+    .treq_valid     (treq_valid),
+    .treq_thread    (treq_thread),
+    .treq_ready     (treq_ready),
+    .tresp_valid    (tresp_valid),
+    .tresp_thread   (tresp_thread),
+    .tresp_hit      (tresp_hit),
+    .bundle_valid   (bundle_link.valid),
+    .bundle_thread  (bundle_link.thread),
+    .flush_all      (flush_all),
+`endif
+    .iss_valid      (iss_valid),
+    .iss            (iss),
+    .poison_cancel  (poison_cancel),
+    .res_valid      (res_valid),
+    .res            (res),
+    .lsq_alloc_valid(lsq_alloc_valid),
+    .lsq_alloc      (lsq_alloc),
+    .flush_valid    (flush_valid)
+);
