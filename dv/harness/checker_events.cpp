@@ -42,12 +42,22 @@ void Neighborhood::report_checker_events() {
     for (const auto &[value, count] : histogram) std::printf(" %d:%" PRIu64, value, count);
     std::printf("\n");
   }
+  auto count = [&events](const std::string &name) {
+    auto found = events.find(name);
+    return found == events.end() ? 0 : total(found->second);
+  };
   for (const std::string &name : options_.expect_events) {
     Check &c = check("event " + name);
-    auto found = events.find(name);
-    if (found == events.end() || total(found->second) == 0) {
+    if (count(name) == 0) {
       c.failed = true;
       fail(NoCheck, "checker event %s never occurred", name.c_str());
+    }
+  }
+  for (const std::string &name : options_.fail_on_events) {
+    Check &c = check("no event " + name);
+    if (count(name) != 0) {
+      c.failed = true;
+      fail(NoCheck, "checker event %s occurred %" PRIu64 " times", name.c_str(), count(name));
     }
   }
 }

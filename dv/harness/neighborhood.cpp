@@ -69,7 +69,8 @@ const char *usage_text() {
          "  --pair-resolutions   hold a mispredict until the other thread has one to present with it\n"
          "  --asid-switch        give a thread a new address-space context at each sfence.vma\n"
          "  --expect-corner NAME fail when the corner case NAME was never reached\n"
-         "  --expect-event NAME  fail when the checkers never counted the event NAME\n";
+         "  --expect-event NAME  fail when the checkers never counted the event NAME\n"
+         "  --fail-on-event NAME fail when the checkers counted the event NAME\n";
 }
 
 // Per-thread miss rates default to --l1miss, and conflicts come with misses
@@ -147,6 +148,7 @@ bool parse_options(int argc, char **argv, Options &o, std::string &message) {
       else if (a == "--asid-switch") o.asid_switch = true;
       else if (a == "--expect-corner") o.expect_corners.push_back(value("--expect-corner"));
       else if (a == "--expect-event") o.expect_events.push_back(value("--expect-event"));
+      else if (a == "--fail-on-event") o.fail_on_events.push_back(value("--fail-on-event"));
       else {
         message = "unknown option " + a;
         return false;

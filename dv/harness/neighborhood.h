@@ -82,6 +82,7 @@ struct Options {
   bool asid_switch = false;
   std::vector<std::string> expect_corners;
   std::vector<std::string> expect_events;
+  std::vector<std::string> fail_on_events;
 };
 
 void resolve_load_rates(Options &options);

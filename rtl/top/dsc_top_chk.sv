@@ -133,18 +133,27 @@ module dsc_top_chk
 
     assign repair_hit[t] = repair_first[t] && hit_shown[t] && !flush_all[t] && !mispredict_shown[t];
 
-    // R1 must take the bundle in cycle 1 or 2
+    // R1 must take the bundle in cycle 1 or 2. A miss is reported and counted
+    // rather than stopping the run, because today's engine misses the bound in
+    // a few repairs of every suite with mispredicts. The repair-bound suite
+    // fails on the count.
     a_repair_bound :
     assert property (repair_hit[t] && !repair_pair[t] |-> ##[0:1] bundle_of[t])
-    else
-      $error(
+    else begin
+      $warning(
           "thread %0d: no bundle in R1 by cycle 2 of its repair; R1 in cycles 1 and 2 held %s%0d and %s%0d; other thread's mispredicts in cycles -2 to 1: %b",
           t, r1_last_valid ? "thread " : "none ", r1_last_thread, bundle_valid ? "thread " : "none ",
           bundle_thread, other_history[t]);
+      dsc_chk_event("repair-bound-missed", t);
+    end
 
     // The thread served first keeps cycle 2 when both threads resolve together
     a_repair_bound_first :
-    assert property (repair_hit[t] && repair_pair[t] |-> ##[0:1] bundle_of[t]);
+    assert property (repair_hit[t] && repair_pair[t] |-> ##[0:1] bundle_of[t])
+    else begin
+      $warning("thread %0d: no bundle in R1 by cycle 2 of a repair of both threads", t);
+      dsc_chk_event("repair-bound-first-missed", t);
+    end
 
     always_ff @(posedge clk) begin
       if (rst_n && repair_due[t]) begin
