@@ -122,7 +122,7 @@ $(eval $(call top_suite,corner-simultaneous-walk,--t0 $(P)/branchy-1000.elf --t1
 
 ifeq ($(VARIANT),smt2)
 # repair latency and the other thread's rate, both threads on one-trace loops
-$(eval $(call top_suite,repair,--t0 $(P)/repairloop.elf --t1 $(P)/repairloop.elf --spike --seed 42 --mispredict 0.06 --repair-probe --expect-repair-latency 2 --min-repair-samples 100 --expect-other-rate 0.9,42))
+$(eval $(call top_suite,repair,--t0 $(P)/repairloop.elf --t1 $(P)/repairloop.elf --spike --seed 42 --mispredict 0.06 --repair-probe --expect-repair-latency 2 --min-repair-samples 100 --expect-other-rate 0.9 --expect-event repair-bound,42))
 
 # an exit at a trace's first branch while its later bundles wait behind a
 # small scheduler cap
@@ -193,6 +193,32 @@ ifeq ($(VARIANT),smt2)
 # a missed load's replay chain holding a trace branch that then mispredicts
 $(eval $(call top_suite,replay-branch,--t0 $(P)/chase.elf --t1 $(P)/chase.elf --spike --seed 61 --mispredict 0.05 --l1miss 0.2 --expect-replay-branch,61))
 endif
+
+# -----------------------------------------------------------------------------
+# Checks at the ports: repair bound, back-to-back ALU issue, and the squash and
+# cancel of the registered resolution
+# -----------------------------------------------------------------------------
+
+ifeq ($(VARIANT),smt2)
+# every single trace-exit repair with a correct-path hit held to the 2-cycle
+# bound, both threads on one-trace loops
+$(eval $(call top_suite,repair-bound,--t0 $(P)/repairloop.elf --t1 $(P)/repairloop.elf --spike --seed 47 --mispredict 0.06 \
+  --expect-event repair-bound --fail-on-event repair-bound-missed,47))
+
+# mispredicts of both threads in one cycle on one-trace loops, timed apart
+$(eval $(call top_suite,repair-pairs,--t0 $(P)/repairloop.elf --t1 $(P)/repairloop.elf --spike --seed 43 --mispredict 0.06 \
+  --pair-resolutions --expect-event repair-latency-pair-thread-1 --expect-event repair-bound-first-of-two \
+  --fail-on-event repair-bound-first-missed,43))
+endif
+
+# a dependent ALU chain issued one uop a cycle
+$(eval $(call top_suite,alu-chain,--t0 $(P)/aluchain.elf --t1 $(P)/aluchain.elf --spike --seed 44 --mispredict 0 \
+  --expect-event alu-back-to-back,44))
+
+# consumers announced in the cycle before their load's cancel, and mispredicts
+# beside a D-stage bundle with LSQ notices
+$(eval $(call top_suite,cancel-squash,--t0 $(P)/shadow.elf --t1 $(P)/qsort.elf --spike --seed 46 --mispredict 0.1 \
+  --l1miss 0.3 --expect-event dispatch-before-cancel --expect-event mispredict-beside-notice,46))
 
 # -----------------------------------------------------------------------------
 # Registration
