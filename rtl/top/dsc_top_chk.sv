@@ -5,27 +5,27 @@
 module dsc_top_chk
   import dsc_pkg::*;
 (
-    input logic                                 clk,
-    input logic                                 rst_n,
+    input logic                           clk,
+    input logic                           rst_n,
 `ifndef DSC_LITE
-    input logic                                 treq_valid,
-    input thread_t                              treq_thread,
-    input logic       [ NumThreads-1:0]         treq_ready,
-    input logic                                 tresp_valid,
-    input thread_t                              tresp_thread,
-    input logic                                 tresp_hit,
-    input logic                                 bundle_valid,
-    input thread_t                              bundle_thread,
-    input logic       [ NumThreads-1:0]         flush_all,
+    input logic                           treq_valid,
+    input thread_t                        treq_thread,
+    input logic       [   NumThreads-1:0] treq_ready,
+    input logic                           tresp_valid,
+    input thread_t                        tresp_thread,
+    input logic                           tresp_hit,
+    input logic                           bundle_valid,
+    input thread_t                        bundle_thread,
+    input logic       [   NumThreads-1:0] flush_all,
 `endif
-    input logic       [NumIssuePorts-1:0]       iss_valid,
-    input issue_t     [NumIssuePorts-1:0]       iss,
-    input poison_t                              poison_cancel,
-    input logic       [ NumThreads-1:0]         res_valid,
-    input resolve_t   [ NumThreads-1:0]         res,
-    input logic       [BundleWidth-1:0]         lsq_alloc_valid,
-    input lsq_alloc_t [BundleWidth-1:0]         lsq_alloc,
-    input logic       [ NumThreads-1:0]         flush_valid
+    input logic       [NumIssuePorts-1:0] iss_valid,
+    input issue_t     [NumIssuePorts-1:0] iss,
+    input poison_t                        poison_cancel,
+    input logic       [   NumThreads-1:0] res_valid,
+    input resolve_t   [   NumThreads-1:0] res,
+    input logic       [  BundleWidth-1:0] lsq_alloc_valid,
+    input lsq_alloc_t [  BundleWidth-1:0] lsq_alloc,
+    input logic       [   NumThreads-1:0] flush_valid
 );
 
   // Event counts and latencies go to the testbench, which prints them and
@@ -35,11 +35,11 @@ module dsc_top_chk
     input int    value
   );
 
-  localparam int PortI0       = 0;
-  localparam int PortI3       = 3;
-  localparam int PortLd0      = 4;
-  localparam int PortLd1      = 5;
-  localparam int Candidates   = 32;
+  localparam int PortI0 = 0;
+  localparam int PortI3 = 3;
+  localparam int PortLd0 = 4;
+  localparam int PortLd1 = 5;
+  localparam int Candidates = 32;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -47,7 +47,7 @@ module dsc_top_chk
   default disable iff (!rst_n);
 
   // ===========================================================================
-  // Resolutions and bundles
+  // Accepted mispredicts
   // ===========================================================================
 
   logic [NumThreads-1:0] mispredict_shown;
@@ -86,18 +86,18 @@ module dsc_top_chk
   // cycle 2 starts another recovery and leaves the event unchecked.
   localparam int LatencyLimit = 63;
 
-  logic                  pair_taken;
-  logic [NumThreads-1:0] bundle_of;
-  logic [NumThreads-1:0] request_taken;
-  logic [NumThreads-1:0] hit_shown;
-  logic [NumThreads-1:0] repair_start;
-  logic [NumThreads-1:0] repair_first;
-  logic [NumThreads-1:0] repair_hit;
-  logic [NumThreads-1:0] repair_due;
-  logic [NumThreads-1:0] repair_pair;
-  logic [NumThreads-1:0][3:0] other_history;
-  logic                  r1_last_valid;
-  thread_t               r1_last_thread;
+  logic                          pair_taken;
+  logic    [NumThreads-1:0]      bundle_of;
+  logic    [NumThreads-1:0]      request_taken;
+  logic    [NumThreads-1:0]      hit_shown;
+  logic    [NumThreads-1:0]      repair_start;
+  logic    [NumThreads-1:0]      repair_first;
+  logic    [NumThreads-1:0]      repair_hit;
+  logic    [NumThreads-1:0]      repair_due;
+  logic    [NumThreads-1:0]      repair_pair;
+  logic    [NumThreads-1:0][3:0] other_history;
+  logic                          r1_last_valid;
+  thread_t                       r1_last_thread;
 
   assign pair_taken = &mispredict_taken;
 
@@ -120,8 +120,8 @@ module dsc_top_chk
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         repair_first[t] <= 1'b0;
-        repair_due[t]   <= 1'b0;
-        repair_pair[t]  <= 1'b0;
+        repair_due[t] <= 1'b0;
+        repair_pair[t] <= 1'b0;
         other_history[t] <= '0;
       end else begin
         repair_first[t] <= repair_start[t];
@@ -142,8 +142,8 @@ module dsc_top_chk
     else begin
       $warning(
           "thread %0d: no bundle in R1 by cycle 2 of its repair; R1 in cycles 1 and 2 held %s%0d and %s%0d; other thread's mispredicts in cycles -2 to 1: %b",
-          t, r1_last_valid ? "thread " : "none ", r1_last_thread, bundle_valid ? "thread " : "none ",
-          bundle_thread, other_history[t]);
+          t, r1_last_valid ? "thread " : "none ", r1_last_thread,
+          bundle_valid ? "thread " : "none ", bundle_thread, other_history[t]);
       dsc_chk_event("repair-bound-missed", t);
     end
 
@@ -178,9 +178,9 @@ module dsc_top_chk
     TimeBundle
   } time_state_e;
 
-  time_state_e [NumThreads-1:0]       time_state;
-  logic        [NumThreads-1:0]       time_pair;
-  logic        [NumThreads-1:0][ 5:0] time_cycles;
+  time_state_e [NumThreads-1:0]      time_state;
+  logic        [NumThreads-1:0]      time_pair;
+  logic        [NumThreads-1:0][5:0] time_cycles;
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_latency
     always_ff @(posedge clk) begin
@@ -220,9 +220,9 @@ module dsc_top_chk
   // An ALU uop on I0 to I3 that reads the destination of an ALU uop selected
   // in the cycle before, in the same thread, was woken and selected in one
   // cycle
-  logic      [PortI3:PortI0] alu_last;
-  thread_t   [PortI3:PortI0] alu_last_thread;
-  ptag_t     [PortI3:PortI0] alu_last_tag;
+  logic    [PortI3:PortI0] alu_last;
+  thread_t [PortI3:PortI0] alu_last_thread;
+  ptag_t   [PortI3:PortI0] alu_last_tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -284,9 +284,9 @@ module dsc_top_chk
   end
 
   // LSQ notices and ALU selects of the cycle before
-  logic       [BundleWidth-1:0]     notice_last;
-  lsq_alloc_t [BundleWidth-1:0]     notice_last_lane;
-  poison_t    [PortI3:PortI0]       alu_last_poison;
+  logic       [BundleWidth-1:0] notice_last;
+  lsq_alloc_t [BundleWidth-1:0] notice_last_lane;
+  poison_t    [  PortI3:PortI0] alu_last_poison;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -303,11 +303,11 @@ module dsc_top_chk
   // A memory uop announced in the cycle before its load's cancel is held as a
   // candidate until it issues. It counts as a consumer when it names the
   // load's destination at issue, which the LSQ notice does not carry.
-  logic      [Candidates-1:0] cand_valid;
-  thread_t   [Candidates-1:0] cand_thread;
-  rob_id_t   [Candidates-1:0] cand_rob_id;
-  ptag_t     [Candidates-1:0] cand_tag;
-  logic      [           4:0] cand_next;
+  logic    [Candidates-1:0] cand_valid;
+  thread_t [Candidates-1:0] cand_thread;
+  rob_id_t [Candidates-1:0] cand_rob_id;
+  ptag_t   [Candidates-1:0] cand_tag;
+  logic    [           4:0] cand_next;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
