@@ -120,7 +120,21 @@ rate-loopN                Rename rate and map reads on trace-resident loops, no
                           decode group taken in the window
 repair                    Repair latency per event with the other thread running,
                           at most 2 cycles over at least 100 sampled trace-exit
-                          repairs, and at least 90% of the other thread's rate
+                          repairs, at least 90% of the other thread's rate, and
+                          at least one repair checked by the top-level repair
+                          bound assertion
+repair-bound              Every single trace-exit repair whose correct-path
+                          request hit held to the 2-cycle bound at the ports,
+                          both threads on one-trace loops (smt2 only)
+repair-pairs              Mispredicts of both threads in one cycle on one-trace
+                          loops, each thread's repair latency timed at the ports,
+                          and the thread served first held to the 2-cycle bound
+                          (smt2 only)
+alu-chain                 A chain of dependent one-cycle ALU uops, with pairs
+                          issued in consecutive cycles counted
+cancel-squash             Memory uops announced in the cycle before their load's
+                          cancel, and mispredicts beside a D-stage bundle with
+                          LSQ notices, against Spike
 customer                  The customer's command line with load misses off
 recovery-random-1 to -9   Random harness timing with stalls, wrong-path rates
                           from 0.02 to 0.25, every test program, random initial
@@ -285,6 +299,104 @@ values, so that the invalidate meets the install at each stage. The harness
 also checks that every install notice after an invalidate belongs to a block
 whose first uop retired after it.
 
+The checker ``dsc_top_chk`` is bound to dsc_top in both builds. It sees the
+top's ports and, as the one internal signal, the valid and thread of the bundle
+that thread select passes to R1, which holds that bundle in the cycle in which
+the signal shows it. Its assertions are given in the following table. The
+repair bound needs the trace ports, so it runs in the smt2 build only. A
+failed repair bound is printed as a warning and counted, and only the suites
+that name its event with ``--fail-on-event`` fail on it, because today's
+engine misses the bound in a few repairs of every suite with mispredicts
+(section 7). The other assertions stop the run as errors.
+
+==========================  ========================================================
+Assertion                   Rule
+==========================  ========================================================
+a_repair_bound              A mispredict accepted in cycle 0 with a valid checkpoint
+                            reference, whose thread's trace request is taken in
+                            cycle 0 and hits in cycle 1, has its thread's bundle in
+                            R1 in cycle 1 or 2. The event is not checked when the
+                            other thread's mispredict is accepted in the same cycle,
+                            or when cycle 1 shows a full flush of the thread or a
+                            further mispredict on its lane.
+a_repair_bound_first        The same rule for the thread whose request is taken when
+                            both threads' mispredicts are accepted in one cycle
+a_no_notice_in_flush        No LSQ allocation lane carries a thread in a cycle in
+                            which that thread's flush is shown
+a_no_select_under_cancel    No uop issues with a poison that meets the cancel mask
+                            of its cycle
+==========================  ========================================================
+
+A mispredict is taken as accepted when its poison does not meet the cycle's
+cancel mask and its thread shows no flush in that cycle. A resolution that a
+flush does not squash is also accepted by the specification, so this leaves a
+few events unchecked and never checks one that is exempt.
+
+The checker reports each event below to the harness with a value, which is a
+latency in cycles, a port or a lane. The harness prints every event with its
+count by value. ``--expect-event NAME`` fails a run in which the event never
+occurred, and ``--fail-on-event NAME`` one in which it occurred.
+
+=============================  ===============================================
+Event                          Counted when
+=============================  ===============================================
+repair-bound                   A repair is checked by a_repair_bound (value:
+                               thread)
+repair-bound-missed            a_repair_bound fails (value: thread)
+repair-bound-first-of-two      A repair is checked by a_repair_bound_first
+repair-bound-first-missed      a_repair_bound_first fails
+repair-latency-single          A repair of a single accepted mispredict with a
+                               valid checkpoint reference, whose thread's first
+                               request after the resolution hit, has its first
+                               bundle in R1 (value: cycles from the resolution)
+repair-latency-pair-thread-k   The same for thread k when both threads'
+                               mispredicts are accepted in one cycle
+alu-back-to-back               An ALU uop on I0 to I3 names as a source the
+                               destination of an ALU uop of its thread selected
+                               in the cycle before (value: port)
+dispatch-before-cancel         A memory uop announced on the LSQ port in the
+                               cycle before the cancel of a load later issues
+                               with that load's destination as a source (value:
+                               port)
+notice-before-cancel           An LSQ notice of a load's thread is shown in the
+                               cycle before that load's cancel (value: lane)
+wakeup-before-cancel           An ALU uop selected in the cycle before a cancel
+                               carries the cancelled bit in its poison, so its
+                               broadcast wakes consumers with that bit (value:
+                               port)
+mispredict-beside-notice       An accepted mispredict is presented while an LSQ
+                               notice of its thread is shown (value: thread)
+=============================  ===============================================
+
+Dispatch of a uop that is not a memory uop is not visible at the ports, so
+dispatch-before-cancel counts memory uops only, and the consumer is known only
+when it issues. A consumer woken in the cycle before the cancel cannot be
+told apart at the ports from one woken later by the reissued producer, so
+wakeup-before-cancel counts the poisoned broadcasts rather than their
+consumers. The D-stage bundle of cycle 1 of a repair is dropped by the flush,
+so mispredict-beside-notice counts the bundle of cycle 0, and a_no_notice_in_flush
+checks that the bundle of cycle 1 gives no notice.
+
+The events of the suites that name them were counted as the following table
+shows, one run each of ``make top-<suite>`` in each build. The failing runs
+are listed in the known issues.
+
+==============  =====  ==========================================================
+Suite           Build  Events
+==============  =====  ==========================================================
+repair          smt2   1,347 repairs checked, 22 missed the bound
+repair-bound    smt2   2,055 repairs checked, 38 missed the bound (fails)
+repair-pairs    smt2   112 pairs, the second thread's bundle in R1 in cycle 5 in
+                       108 and in cycle 4 in 4; 110 first threads checked, none
+                       missed
+alu-chain       smt2   43,428 back-to-back ALU pairs
+alu-chain       lite   41,504 back-to-back ALU pairs
+cancel-squash   smt2   185 consumers announced before the cancel, 501 poisoned
+                       wakeups, no mispredict beside an LSQ notice (fails)
+cancel-squash   lite   106 consumers announced before the cancel, 462 poisoned
+                       wakeups, no mispredict beside an LSQ notice (fails)
+==============  =====  ==========================================================
+
 =================
 4 Review Cases
 =================
@@ -324,6 +436,16 @@ Case   Test                                               State
 16     Port assertion of the four-cycle minimum; replay   run
        model variants
 17     dsc_tfill block cut by a mispredict is dropped     run
+18     a_no_select_under_cancel in every top-level        run
+       suite; cancel-squash suite
+19     a_repair_bound in every smt2 suite; repair,        run, repair-bound
+       repair-bound and repair-pairs suites               failing
+20     Scheduler or dispatch unit test of back-to-back    planned
+       bundles into one nearly full bank
+21     a_no_notice_in_flush in every top-level suite;     run, cancel-squash
+       cancel-squash suite                                failing
+22     repair-pairs suite, repair latency of the second   run
+       thread of a pair
 =====  =================================================  =================
 
 The counterexamples of the replay models are directed unit tests of
