@@ -12,8 +12,9 @@ it: requests that meet on the same state, full queues, and errors and resets in
 mid-operation. Each fault that could be shown with a failing case is listed in
 the following table with its severity, the fix that the design now carries or
 the reason for none, and the test or run that covers it. Rows 1 to 12 come from
-the check of the first architecture and rows 13 to 17 from the check of its
-amended form. Cycle numbers are counted from the select of the load or uop
+the check of the first architecture, rows 13 to 17 from the check of its
+amended form, and rows 18 to 22 from the check of the registered resolution
+and the shorter select loop. Cycle numbers are counted from the select of the load or uop
 concerned (t), or from the resolution (cycle 0).
 
 ====  ============================================  ========  ============================================  ============================================
@@ -115,4 +116,29 @@ No.   Failing case                                  Severity  Fix or reason for 
       Trace-path uops are never captured, so the              are installed.
       full trace never replaces it and the rename
       rate stays low.
+18    A load's cancel acts in t+6 but is matched    High      In t+5 the known mask is also matched         Top-level assertion that no uop issues with
+      in t+5. A consumer in D in t+5, written                 against the poison that D writes for each     a poison bit cancelled in its cycle, in
+      ready with the load's poison, or an operand             source and against each broadcast lane's      every suite. Top-level cancel-squash suite,
+      woken in t+5 by a broadcast carrying it, is             poison, and every matched operand is written  which counts memory consumers announced in
+      never matched and is selected in t+6.                   not ready.                                    t+5 and ALU broadcasts in t+5 carrying the
+                                                                                                            cancelled bit, against Spike.
+19    With the queue squash in cycle 1, the         High      Thread-wide actions use the filtered lane in  Top-level repair-bound assertion in every
+      correct-path request of cycle 0 meets a full            cycle 0: the resolving thread's request       smt2 suite. Top-level repair and
+      queue and is refused, or its line queues                ready and priority, and the drop of its       repair-bound suites, which count the checked
+      behind the wrong path and reaches R1 in                 queue and of its F1 and F2 lookups. The line  repairs.
+      cycle 3.                                                answering the cycle-0 request passes from F2
+                                                              to R1 in cycle 2.
+20    R3 steers a bundle by registered occupancy    High      R3 counts the entries given to the bundle in  Planned: scheduler or dispatch unit test of
+      while the bundle in D writes the same free              D as taken until D writes them or the bundle  back-to-back bundles into one nearly full
+      entries, so the second bundle overwrites the            is squashed.                                  bank, and with D held.
+      first and its thread hangs.
+21    The squash of cycle 1 leaves out the D-stage  Medium    Both are squashed or killed in cycle 1.       Top-level assertion that no LSQ notice of a
+      bundle with its LSQ notices, and the kill of                                                          thread appears in its flush cycle, in every
+      reserved broadcasts misses the one reserved                                                           suite. Top-level cancel-squash suite, which
+      by the cycle-1 grant.                                                                                 counts mispredicts beside a D-stage bundle
+                                                                                                            with LSQ notices, against Spike.
+22    Both threads resolving in one cycle put the   Medium    None without a second lookup port and an R1   Top-level repair-pairs suite, which times
+      second thread's bundle in R1 after cycle 2,             split between threads. It is a missed target  the repair of each thread of a pair at the
+      above the two-cycle repair target.                      for that case and is listed in the known      ports.
+                                                              issues with its figure.
 ====  ============================================  ========  ============================================  ============================================
