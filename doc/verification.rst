@@ -381,21 +381,24 @@ The events of the suites that name them were counted as the following table
 shows, one run each of ``make top-<suite>`` in each build. The failing runs
 are listed in the known issues.
 
-==============  =====  ==========================================================
-Suite           Build  Events
-==============  =====  ==========================================================
-repair          smt2   1,347 repairs checked, 22 missed the bound
-repair-bound    smt2   2,055 repairs checked, 38 missed the bound (fails)
-repair-pairs    smt2   112 pairs, the second thread's bundle in R1 in cycle 5 in
-                       108 and in cycle 4 in 4; 110 first threads checked, none
-                       missed
-alu-chain       smt2   43,428 back-to-back ALU pairs
-alu-chain       lite   41,504 back-to-back ALU pairs
-cancel-squash   smt2   185 consumers announced before the cancel, 501 poisoned
-                       wakeups, no mispredict beside an LSQ notice (fails)
-cancel-squash   lite   106 consumers announced before the cancel, 462 poisoned
-                       wakeups, no mispredict beside an LSQ notice (fails)
-==============  =====  ==========================================================
+========================  =====  ========================================================
+Suite                     Build  Events
+========================  =====  ========================================================
+repair                    smt2   1,347 repairs checked, 22 missed the bound (counted only)
+repair-bound              smt2   2,055 repairs checked, 38 missed the bound (fails)
+repair-pairs              smt2   112 pairs, the second thread's bundle in R1 in cycle 5
+                                 in 108 and in cycle 4 in 4, 110 first threads checked,
+                                 none missed
+qsort-sha                 smt2   754 repairs checked, 57 missed the bound (counted only)
+corner-simultaneous-walk  smt2   12,592 repairs checked, 2,691 missed the bound, and 42
+                                 of 289 first threads of a pair (counted only)
+alu-chain                 smt2   43,428 back-to-back ALU pairs
+alu-chain                 lite   41,504 back-to-back ALU pairs
+cancel-squash             smt2   185 consumers announced before the cancel, 501 poisoned
+                                 wakeups, no mispredict beside an LSQ notice (fails)
+cancel-squash             lite   106 consumers announced before the cancel, 462 poisoned
+                                 wakeups, no mispredict beside an LSQ notice (fails)
+========================  =====  ========================================================
 
 =================
 4 Review Cases
