@@ -306,8 +306,8 @@ the signal shows it. Its assertions are given in the following table. The
 repair bound needs the trace ports, so it runs in the smt2 build only. A
 failed repair bound is printed as a warning and counted, and only the suites
 that name its event with ``--fail-on-event`` fail on it, because today's
-engine misses the bound in a few repairs of every suite with mispredicts
-(section 7). The other assertions stop the run as errors.
+engine misses the bound in part of the repairs of each suite with mispredicts
+that was run (section 7). The other assertions stop the run as errors.
 
 ==========================  ========================================================
 Assertion                   Rule

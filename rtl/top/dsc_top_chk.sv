@@ -135,8 +135,8 @@ module dsc_top_chk
 
     // R1 must take the bundle in cycle 1 or 2. A miss is reported and counted
     // rather than stopping the run, because today's engine misses the bound in
-    // a few repairs of every suite with mispredicts. The repair-bound suite
-    // fails on the count.
+    // part of the repairs of the suites with mispredicts. The repair-bound
+    // suite fails on the count.
     a_repair_bound :
     assert property (repair_hit[t] && !repair_pair[t] |-> ##[0:1] bundle_of[t])
     else begin
