@@ -27,6 +27,13 @@ ifneq ($(shell command -v ccache),)
   export CCACHE_BASEDIR ?= $(CURDIR)
   export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
+# Line, branch and cover-point counts of the shipped RTL, collected by the
+# test runs themselves. Each run writes its own file under COVERAGE_DATA.
+COVERAGE ?= 0
+COVERAGE_VFLAGS := --coverage-line --coverage-user
+COVERAGE_DATA = $(abspath $(BUILD)/coverage/$(VARIANT))
+coverage_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COVERAGE_DATA)/$(1).dat)
+
 TEST_TIMEOUT ?= 1800
 MUTANT_TIMEOUT ?= 900
 
@@ -49,15 +56,15 @@ PKG_FILES := $(filter $(RTL_DIR)/pkg/%,$(RTL_FILES))
 IF_FILES := $(filter $(RTL_DIR)/if/%,$(RTL_FILES))
 MODULES := $(call module_names,$(RTL_FILES))
 
-# Checkers of the modules that this build holds
+# Checkers and cover modules of the modules that this build holds
 CHK_ALL := $(call flist_sources,$(CHK_FLIST))
 CHK_FILES := $(foreach file,$(CHK_ALL),\
-  $(if $(filter $(patsubst %_chk,%,$(basename $(notdir $(file)))),$(MODULES)),$(file)))
+  $(if $(filter $(patsubst %_cover,%,$(patsubst %_chk,%,$(basename $(notdir $(file))))),$(MODULES)),$(file)))
 
 LINT_TOPS := dsc_top
 ELAB_TOPS := dsc_top
 
-.PHONY: all lint elab test model mutants synth pnr clean FORCE
+.PHONY: all lint elab test coverage model mutants synth pnr clean FORCE
 FORCE:
 
 all: lint elab test
@@ -170,11 +177,12 @@ TEST_RESULTS := $(call result_files,$(MODEL_TESTS)) \
   $(call result_files,$(filter-out $(MODEL_TESTS) $(LANE_TESTS),$(TESTS)))
 
 test: FORCE
-	@rm -rf $(TEST_DIR)
-	@mkdir -p $(TEST_DIR)
-	@echo "Tests of $(VARIANT): $(words $(TESTS))"
+	@rm -rf $(TEST_DIR) $(if $(filter 1,$(COVERAGE)),$(COVERAGE_DATA))
+	@mkdir -p $(TEST_DIR) $(if $(filter 1,$(COVERAGE)),$(COVERAGE_DATA)/unit $(COVERAGE_DATA)/top)
+	@echo "Tests of $(VARIANT): $(words $(TESTS))$(if $(filter 1,$(COVERAGE)), with coverage)"
 	@$(if $(strip $(TESTS)),$(MAKE) --no-print-directory $(TEST_RESULTS),true)
-	@scripts/test_summary.sh $(TEST_DIR) $(KNOWN_ISSUES) $(TESTS)
+	@status=0; scripts/test_summary.sh $(TEST_DIR) $(KNOWN_ISSUES) $(TESTS) || status=1; \
+	  $(if $(filter 1,$(COVERAGE)),echo "$(TESTS)" > $(COVERAGE_DATA)/tests.done;) exit $$status
 
 # A model that fails to build fails each of its suites, which try again
 $(TEST_DIR)/model.built:
@@ -203,6 +211,25 @@ $(TEST_DIR)/%.result: FORCE
 	printf '%-5s %-40s %5d s  %s\n' "$$result" "$*" "$$seconds" "$$note"
 
 # =============================================================================
+# Coverage
+# =============================================================================
+
+# The report merges the data of the last instrumented make test of each
+# build, and runs those tests first where a build has none
+COVERAGE_REPORT := $(BUILD)/coverage/report
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+COVERAGE_PLAN := doc/verification.rst
+
+coverage: $(foreach variant,$(VARIANTS),$(BUILD)/coverage/$(variant)/tests.done)
+	@scripts/coverage_report.py --out $(COVERAGE_REPORT) --exclusions $(COVERAGE_EXCLUSIONS) \
+	  --plan $(COVERAGE_PLAN) --known $(KNOWN_ISSUES) \
+	  $(foreach variant,$(VARIANTS),--data $(variant)=$(BUILD)/coverage/$(variant))
+
+$(BUILD)/coverage/%/tests.done:
+	-$(MAKE) --no-print-directory test VARIANT=$* COVERAGE=1
+	@test -f $@ || { echo "FAIL  coverage: the $* tests left no coverage data"; exit 1; }
+
+# =============================================================================
 # Models and mutants
 # =============================================================================
 
@@ -221,4 +248,4 @@ mutants: FORCE
 # =============================================================================
 
 clean:
-	rm -rf $(BUILD) obj_smt2 obj_lite
+	rm -rf $(BUILD) $(foreach variant,$(VARIANTS),obj_$(variant) obj_$(variant)_coverage)

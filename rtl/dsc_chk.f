@@ -1,5 +1,5 @@
 // =============================================================================
-// dsc_chk.f : bound checker modules
+// dsc_chk.f : bound checker and cover modules
 // =============================================================================
 
 rob/dsc_rob_chk.sv
@@ -15,3 +15,15 @@ sched/dsc_backend_chk.sv
 fe/dsc_tc_chk.sv
 fe/dsc_tfill_chk.sv
 fe/dsc_tsel_chk.sv
+
+// Cover modules
+top/dsc_top_cover.sv
+pm/dsc_pm_cover.sv
+rob/dsc_rob_cover.sv
+rename/dsc_free_cover.sv
+rename/dsc_rat_cover.sv
+sched/dsc_disp_cover.sv
+sched/dsc_sched_bank_cover.sv
+fe/dsc_tc_cover.sv
+fe/dsc_tsel_cover.sv
+fe/dsc_tsel_queue_cover.sv

@@ -27,3 +27,12 @@ lint_off -rule UNUSEDSIGNAL -file "*/if/dsc_ctrl_if.sv" -match "*decode_*"
 // because dispatch returns a cut row once the head passes it; the ROB's unit
 // test checks the field
 lint_off -rule UNUSEDSIGNAL -file "*/if/dsc_flush_if.sv" -match "*branch_id*"
+
+// The simulator declares a covergroup's option, type_option and bin counts as
+// members that a cover module never reads
+lint_off -rule UNUSEDSIGNAL -file "*_cover.sv" -match "*: '__Vint'"
+lint_off -rule UNUSEDSIGNAL -file "*_cover.sv" -match "*: 'option'"
+lint_off -rule UNUSEDSIGNAL -file "*_cover.sv" -match "*: 'type_option'"
+lint_off -rule UNUSEDSIGNAL -file "*_cover.sv" -match "*: 'covered_bins'"
+lint_off -rule UNUSEDSIGNAL -file "*_cover.sv" -match "*: 'total_bins'"
+lint_off -rule UNUSEDSIGNAL -file "*_cover.sv" -match "*: 'name'"

@@ -172,7 +172,7 @@ harness-clean:
 
 # Until dsc_top is in the build's file list, a ports-only stand-in from the
 # build folder takes its place, so that the harness builds and runs alone.
-TOP_OBJ          := obj_$(VARIANT)
+TOP_OBJ          := obj_$(VARIANT)$(if $(filter 1,$(COVERAGE)),_coverage)
 TOP_BIN          := $(TOP_OBJ)/Vdsc_top
 TOP_FLIST        := rtl/dsc_$(VARIANT).f
 TOP_STUB         := $(HARNESS_BUILD)/stub/dsc_top.sv
@@ -191,7 +191,8 @@ TOP_ELFS         := $(patsubst $(HARNESS_PROGS)/%,$(TOP_PROGS)/%,$(HARNESS_ELFS)
 TOP_VFLAGS       := --cc --exe --build -j $(NPROC) --assert -O2 --x-assign unique --x-initial unique \
                     -Wno-fatal -Wno-lint -Wno-style --top-module dsc_top -Mdir $(TOP_OBJ) -o Vdsc_top \
                     -CFLAGS "-std=c++17 -I$(abspath $(HARNESS_DIR)) -I$(abspath include) $(TOP_DEFINES)" \
-                    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+                    -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+                    $(if $(filter 1,$(COVERAGE)),$(COVERAGE_VFLAGS))
 
 $(TOP_BIN): $(RTL_FILES) $(CHK_FILES) $(TOP_RTL) $(addprefix $(HARNESS_DIR)/,$(TOP_CPP)) \
             $(wildcard $(HARNESS_DIR)/*.h) include/dsc_regs.h $(TOP_FLIST) $(CHK_FLIST)

@@ -236,6 +236,9 @@ class VerilatedEngine : public Engine {
 
   void finish() override {
     top_->final();
+#if VM_COVERAGE
+    context_->coveragep()->write();
+#endif
   }
 
   int assertion_failures() const override { return context_->errorCount(); }

@@ -11,7 +11,8 @@ define top_suite
 .PHONY: top-$(1)
 top-$(1): top-locked-build
 	@mkdir -p $(TOP_RUN_DIR)
-	@$(TOP_RUN) $(2) $(TOP_RANDOM_INIT) +verilator+seed+$(3) > $(TOP_RUN_DIR)/$(1).log 2>&1; \
+	@$(TOP_RUN) $(2) $(TOP_RANDOM_INIT) +verilator+seed+$(3) $(call coverage_file,top/$(1)) \
+	  > $(TOP_RUN_DIR)/$(1).log 2>&1; \
 	  status=$$$$?; grep -E '^(ERROR|FAIL)' $(TOP_RUN_DIR)/$(1).log | head -20; \
 	  tail -n 1 $(TOP_RUN_DIR)/$(1).log; exit $$$$status
 TOP_SUITES += top-$(1)
@@ -176,9 +177,9 @@ top-replay-throttle: top-locked-build
 	@mkdir -p $(TOP_RUN_DIR)
 	@status=0; \
 	  $(TOP_RUN) $(TOP_THROTTLE) --replay-window 256 --expect-demotion $(TOP_RANDOM_INIT) +verilator+seed+60 \
-	    > $(TOP_RUN_DIR)/replay-throttle-on.log 2>&1 || status=1; \
+	    $(call coverage_file,top/replay-throttle-on) > $(TOP_RUN_DIR)/replay-throttle-on.log 2>&1 || status=1; \
 	  $(TOP_RUN) $(TOP_THROTTLE) --replay-window 0 $(TOP_RANDOM_INIT) +verilator+seed+60 \
-	    > $(TOP_RUN_DIR)/replay-throttle-off.log 2>&1 || status=1; \
+	    $(call coverage_file,top/replay-throttle-off) > $(TOP_RUN_DIR)/replay-throttle-off.log 2>&1 || status=1; \
 	  for run in on off; do \
 	    log=$(TOP_RUN_DIR)/replay-throttle-$$run.log; grep -E '^(ERROR|FAIL)' $$log | head -10; \
 	    awk -v run=$$run '/replays \(CntReplays\)/ { replays = $$3 } /demotion cycles/ { demoted = $$4 } \

@@ -16,7 +16,7 @@ dsc_ckpt_SOURCES := rtl/pkg/dsc_pkg.sv dv/unit/dsc_tb_pkg.sv \
                     dv/unit/dsc_ckpt/tb_dsc_ckpt.sv
 
 ifeq ($(COVERAGE),1)
-dsc_ckpt_VFLAGS  += --coverage-line --coverage-toggle
+dsc_ckpt_VFLAGS  += $(COVERAGE_VFLAGS)
 endif
 
 .PHONY: build-dsc_ckpt test-dsc_ckpt
@@ -27,5 +27,6 @@ build-dsc_ckpt:
 
 test-dsc_ckpt: build-dsc_ckpt
 	@set -e; for seed in $(dsc_ckpt_SEEDS); do \
-	  (cd $(dsc_ckpt_BUILD) && ./obj/Vtb_dsc_ckpt +verilator+rand+reset+2 +seed=$$seed); \
+	  (cd $(dsc_ckpt_BUILD) && ./obj/Vtb_dsc_ckpt +verilator+rand+reset+2 +seed=$$seed \
+	    $(call coverage_file,unit/dsc_ckpt_$$seed)); \
 	done

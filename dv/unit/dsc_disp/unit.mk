@@ -11,12 +11,13 @@ dsc_disp_sources := \
 	rtl/sched/dsc_disp_ready.sv \
 	rtl/sched/dsc_disp.sv \
 	rtl/sched/dsc_disp_chk.sv \
+	rtl/sched/dsc_disp_cover.sv \
 	dv/unit/dsc_disp/tb_dsc_disp.sv
 dsc_disp_flags   := --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style --top-module tb_dsc_disp --build-jobs 4 \
 	--unroll-count 1 --unroll-stmts 1 \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-	$(if $(filter 1,$(COVERAGE)),--coverage)
+	$(if $(filter 1,$(COVERAGE)),$(COVERAGE_VFLAGS))
 
 .PHONY: build-dsc_disp test-dsc_disp
 build-dsc_disp:
@@ -27,7 +28,7 @@ build-dsc_disp:
 test-dsc_disp: build-dsc_disp
 	@for seed in $(dsc_disp_seeds); do \
 		$(dsc_disp_build)/obj/tb_dsc_disp +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
-			$(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(dsc_disp_build)/coverage_$$seed.dat) \
+			$(call coverage_file,unit/dsc_disp_$$seed) \
 			> $(dsc_disp_build)/run_$$seed.log 2>&1; status=$$?; \
 		grep -E "^(PASS|FAIL)" $(dsc_disp_build)/run_$$seed.log || echo "FAIL tb_dsc_disp: no result (seed $$seed)"; \
 		if [ $$status -ne 0 ] || ! grep -q "^PASS" $(dsc_disp_build)/run_$$seed.log; then \

@@ -12,10 +12,11 @@ dsc_free_SOURCES := rtl/pkg/dsc_pkg.sv dv/unit/dsc_tb_pkg.sv \
                     rtl/if/dsc_head_if.sv rtl/if/dsc_release_if.sv \
                     rtl/rename/dsc_free_list.sv rtl/rename/dsc_free.sv \
                     rtl/rename/dsc_free_chk.sv \
+                    rtl/rename/dsc_free_cover.sv \
                     dv/unit/dsc_free/tb_dsc_free.sv
 
 ifeq ($(COVERAGE),1)
-dsc_free_VFLAGS  += --coverage-line --coverage-toggle
+dsc_free_VFLAGS  += $(COVERAGE_VFLAGS)
 endif
 
 .PHONY: build-dsc_free test-dsc_free
@@ -26,5 +27,6 @@ build-dsc_free:
 
 test-dsc_free: build-dsc_free
 	@set -e; for seed in $(dsc_free_SEEDS); do \
-	  (cd $(dsc_free_BUILD) && ./obj/Vtb_dsc_free +verilator+rand+reset+2 +seed=$$seed); \
+	  (cd $(dsc_free_BUILD) && ./obj/Vtb_dsc_free +verilator+rand+reset+2 +seed=$$seed \
+	    $(call coverage_file,unit/dsc_free_$$seed)); \
 	done

@@ -15,10 +15,11 @@ dsc_rat_SOURCES := rtl/pkg/dsc_pkg.sv dv/unit/dsc_tb_pkg.sv \
                    rtl/rename/dsc_free_list.sv rtl/rename/dsc_free.sv rtl/rename/dsc_rat.sv \
                    rtl/rename/dsc_ckpt.sv rtl/rename/dsc_rename.sv \
                    rtl/rename/dsc_free_chk.sv rtl/rename/dsc_rat_chk.sv rtl/rename/dsc_ckpt_chk.sv \
+                   rtl/rename/dsc_free_cover.sv rtl/rename/dsc_rat_cover.sv \
                    dv/unit/dsc_rat/tb_dsc_rat.sv
 
 ifeq ($(COVERAGE),1)
-dsc_rat_VFLAGS  += --coverage-line --coverage-toggle
+dsc_rat_VFLAGS  += $(COVERAGE_VFLAGS)
 endif
 
 .PHONY: build-dsc_rat test-dsc_rat
@@ -29,5 +30,6 @@ build-dsc_rat:
 
 test-dsc_rat: build-dsc_rat
 	@set -e; for seed in $(dsc_rat_SEEDS); do \
-	  (cd $(dsc_rat_BUILD) && ./obj/Vtb_dsc_rat +verilator+rand+reset+2 +seed=$$seed); \
+	  (cd $(dsc_rat_BUILD) && ./obj/Vtb_dsc_rat +verilator+rand+reset+2 +seed=$$seed \
+	    $(call coverage_file,unit/dsc_rat_$$seed)); \
 	done

@@ -16,7 +16,7 @@ dsc_replay_flags   := --binary --timing --assert --x-initial unique --x-assign u
 	-Wno-fatal -Wno-lint -Wno-style --top-module tb_dsc_replay --build-jobs 4 \
 	--unroll-count 1 --unroll-stmts 1 \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-	$(if $(filter 1,$(COVERAGE)),--coverage)
+	$(if $(filter 1,$(COVERAGE)),$(COVERAGE_VFLAGS))
 
 .PHONY: build-dsc_replay test-dsc_replay
 build-dsc_replay:
@@ -27,7 +27,7 @@ build-dsc_replay:
 test-dsc_replay: build-dsc_replay
 	@for seed in $(dsc_replay_seeds); do \
 		$(dsc_replay_build)/obj/tb_dsc_replay +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
-			$(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(dsc_replay_build)/coverage_$$seed.dat) \
+			$(call coverage_file,unit/dsc_replay_$$seed) \
 			> $(dsc_replay_build)/run_$$seed.log 2>&1; status=$$?; \
 		grep -E "^(PASS|FAIL)" $(dsc_replay_build)/run_$$seed.log || echo "FAIL tb_dsc_replay: no result (seed $$seed)"; \
 		if [ $$status -ne 0 ] || ! grep -q "^PASS" $(dsc_replay_build)/run_$$seed.log; then \

@@ -18,11 +18,12 @@ dsc_rob_sources := \
 	rtl/rob/dsc_rob_walk.sv \
 	rtl/rob/dsc_rob.sv \
 	rtl/rob/dsc_rob_chk.sv \
+	rtl/rob/dsc_rob_cover.sv \
 	dv/unit/dsc_rob/tb_dsc_rob.sv
 dsc_rob_flags := --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style --top-module tb_dsc_rob --build-jobs 2 \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-	$(if $(filter 1,$(COVERAGE)),--coverage)
+	$(if $(filter 1,$(COVERAGE)),$(COVERAGE_VFLAGS))
 
 .PHONY: build-dsc_rob test-dsc_rob
 build-dsc_rob:
@@ -33,7 +34,7 @@ build-dsc_rob:
 test-dsc_rob: build-dsc_rob
 	@for seed in $(dsc_rob_seeds); do \
 		$(dsc_rob_build)/obj/tb_dsc_rob +verilator+rand+reset+2 +verilator+seed+$$seed \
-			+verilator+coverage+file+$(dsc_rob_build)/coverage_$$seed.dat \
+			$(call coverage_file,unit/dsc_rob_$$seed) \
 			> $(dsc_rob_build)/run_$$seed.log 2>&1; status=$$?; \
 		grep -E "^(PASS|FAIL)" $(dsc_rob_build)/run_$$seed.log || echo "FAIL tb_dsc_rob: no result (seed $$seed)"; \
 		if [ $$status -ne 0 ] || ! grep -q "^PASS" $(dsc_rob_build)/run_$$seed.log; then \

@@ -18,11 +18,12 @@ dsc_sched_sources := \
 	rtl/sched/dsc_sched.sv \
 	rtl/sched/dsc_sched_bank_chk.sv \
 	rtl/sched/dsc_sched_chk.sv \
+	rtl/sched/dsc_sched_bank_cover.sv \
 	dv/unit/dsc_sched/tb_dsc_sched.sv
 dsc_sched_flags   := --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style --top-module tb_dsc_sched --build-jobs 4 --unroll-count 1 --unroll-stmts 1 \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-	$(if $(filter 1,$(COVERAGE)),--coverage)
+	$(if $(filter 1,$(COVERAGE)),$(COVERAGE_VFLAGS))
 
 .PHONY: build-dsc_sched test-dsc_sched
 build-dsc_sched:
@@ -33,7 +34,7 @@ build-dsc_sched:
 test-dsc_sched: build-dsc_sched
 	@for seed in $(dsc_sched_seeds); do \
 		$(dsc_sched_build)/obj/tb_dsc_sched +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
-			$(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(dsc_sched_build)/coverage_$$seed.dat) \
+			$(call coverage_file,unit/dsc_sched_$$seed) \
 			> $(dsc_sched_build)/run_$$seed.log 2>&1; status=$$?; \
 		grep -E "^(PASS|FAIL)" $(dsc_sched_build)/run_$$seed.log || echo "FAIL tb_dsc_sched: no result (seed $$seed)"; \
 		if [ $$status -ne 0 ] || ! grep -q "^PASS" $(dsc_sched_build)/run_$$seed.log; then \

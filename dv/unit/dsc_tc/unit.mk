@@ -12,10 +12,11 @@ dsc_tc_SOURCES := rtl/pkg/dsc_pkg.sv dv/unit/dsc_tb_pkg.sv \
                   rtl/if/dsc_resolve_if.sv rtl/if/dsc_ctrl_if.sv rtl/if/dsc_event_if.sv \
                   rtl/lib/dsc_ram.sv rtl/lib/dsc_clock_gate.sv \
                   rtl/fe/dsc_tc.sv rtl/fe/dsc_tc_chk.sv \
+                  rtl/fe/dsc_tc_cover.sv \
                   dv/unit/dsc_tc/tb_dsc_tc.sv
 
 ifeq ($(COVERAGE),1)
-dsc_tc_VFLAGS  += --coverage-line --coverage-toggle
+dsc_tc_VFLAGS  += $(COVERAGE_VFLAGS)
 endif
 
 .PHONY: test-dsc_tc build-dsc_tc
@@ -26,5 +27,6 @@ build-dsc_tc:
 
 test-dsc_tc: build-dsc_tc
 	@set -e; for seed in $(dsc_tc_SEEDS); do \
-	  (cd $(dsc_tc_BUILD) && ./obj/Vtb_dsc_tc +verilator+rand+reset+2 +seed=$$seed); \
+	  (cd $(dsc_tc_BUILD) && ./obj/Vtb_dsc_tc +verilator+rand+reset+2 +seed=$$seed \
+	    $(call coverage_file,unit/dsc_tc_$$seed)); \
 	done

@@ -16,7 +16,7 @@ dsc_tfill_SOURCES := rtl/pkg/dsc_pkg.sv dv/unit/dsc_tb_pkg.sv \
                   dv/unit/dsc_tfill/tb_dsc_tfill.sv
 
 ifeq ($(COVERAGE),1)
-dsc_tfill_VFLAGS  += --coverage-line --coverage-toggle
+dsc_tfill_VFLAGS  += $(COVERAGE_VFLAGS)
 endif
 
 .PHONY: test-dsc_tfill build-dsc_tfill
@@ -27,5 +27,6 @@ build-dsc_tfill:
 
 test-dsc_tfill: build-dsc_tfill
 	@set -e; for seed in $(dsc_tfill_SEEDS); do \
-	  (cd $(dsc_tfill_BUILD) && ./obj/Vtb_dsc_tfill +verilator+rand+reset+2 +seed=$$seed); \
+	  (cd $(dsc_tfill_BUILD) && ./obj/Vtb_dsc_tfill +verilator+rand+reset+2 +seed=$$seed \
+	    $(call coverage_file,unit/dsc_tfill_$$seed)); \
 	done

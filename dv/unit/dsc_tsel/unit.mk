@@ -13,10 +13,11 @@ dsc_tsel_SOURCES := rtl/pkg/dsc_pkg.sv dv/unit/dsc_tb_pkg.sv \
                   rtl/if/dsc_event_if.sv rtl/lib/dsc_clock_gate.sv \
                   rtl/fe/dsc_tsel_queue.sv rtl/fe/dsc_tsel_reserve.sv rtl/fe/dsc_tsel.sv \
                   rtl/fe/dsc_tsel_chk.sv \
+                  rtl/fe/dsc_tsel_cover.sv rtl/fe/dsc_tsel_queue_cover.sv \
                   dv/unit/dsc_tsel/tb_dsc_tsel.sv
 
 ifeq ($(COVERAGE),1)
-dsc_tsel_VFLAGS  += --coverage-line --coverage-toggle
+dsc_tsel_VFLAGS  += $(COVERAGE_VFLAGS)
 endif
 
 .PHONY: test-dsc_tsel build-dsc_tsel
@@ -27,5 +28,6 @@ build-dsc_tsel:
 
 test-dsc_tsel: build-dsc_tsel
 	@set -e; for seed in $(dsc_tsel_SEEDS); do \
-	  (cd $(dsc_tsel_BUILD) && ./obj/Vtb_dsc_tsel +verilator+rand+reset+2 +seed=$$seed); \
+	  (cd $(dsc_tsel_BUILD) && ./obj/Vtb_dsc_tsel +verilator+rand+reset+2 +seed=$$seed \
+	    $(call coverage_file,unit/dsc_tsel_$$seed)); \
 	done

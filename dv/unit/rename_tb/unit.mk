@@ -15,7 +15,7 @@ rename_tb_sources := \
 rename_tb_flags   := --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style --top-module tb_rename --build-jobs 4 \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-	$(if $(filter 1,$(COVERAGE)),--coverage)
+	$(if $(filter 1,$(COVERAGE)),$(COVERAGE_VFLAGS))
 
 .PHONY: build-rename_tb test-rename_tb
 build-rename_tb:
@@ -27,7 +27,7 @@ build-rename_tb:
 test-rename_tb: build-rename_tb
 	@rm -f $(rename_tb_build)/run_*.status; for seed in $(rename_tb_seeds); do \
 		(cd $(rename_tb_build) && ./obj/tb_rename +verilator+rand+reset+2 +verilator+seed+$$seed \
-			+seed=$$seed > run_$$seed.log 2>&1; echo $$? > run_$$seed.status) & \
+			+seed=$$seed $(call coverage_file,unit/rename_tb_$$seed) > run_$$seed.log 2>&1; echo $$? > run_$$seed.status) & \
 	done; wait; \
 	status=0; for seed in $(rename_tb_seeds); do \
 		result=$$(cat $(rename_tb_build)/run_$$seed.status 2>/dev/null || echo 1); \

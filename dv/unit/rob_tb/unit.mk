@@ -15,7 +15,7 @@ rob_tb_sources := \
 rob_tb_flags   := --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style --top-module tb_rob --build-jobs 2 \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-	$(if $(filter 1,$(COVERAGE)),--coverage)
+	$(if $(filter 1,$(COVERAGE)),$(COVERAGE_VFLAGS))
 
 # Cases that must pass, and cases that wait on the design
 rob_tb_cases   := random_predicted trap_positions release_bypass serializing full_occupancy poison_drop reset_mid
@@ -24,7 +24,7 @@ rob_tb_seeds   := 1 2 3
 
 # $(call rob_tb_run,CASE,SEED)
 rob_tb_run = $(rob_tb_bin) +verilator+rand+reset+2 +verilator+seed+$(2) +seed=$(2) +test=$(1) \
-	$(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(rob_tb_build)/coverage_$(1)_$(2).dat) \
+	$(call coverage_file,unit/rob_tb_$(1)_$(2)) \
 	> $(rob_tb_build)/$(1)_$(2).log 2>&1; status=$$?; \
 	grep -E "^(PASS|FAIL)" $(rob_tb_build)/$(1)_$(2).log || echo "FAIL tb_rob $(1): no result (seed $(2))"; \
 	if [ $$status -ne 0 ] || ! grep -q "^PASS" $(rob_tb_build)/$(1)_$(2).log; then \

@@ -15,7 +15,7 @@ sched_tb_sources := \
 sched_tb_flags   := --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style --top-module tb_sched --build-jobs 2 \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-	$(if $(filter 1,$(COVERAGE)),--coverage)
+	$(if $(filter 1,$(COVERAGE)),$(COVERAGE_VFLAGS))
 
 # Cases of the main target, and the load-cancel cases as targets of their own
 sched_tb_cases   := back_to_back mixed_latency dispatch_bcast hit_clear random squash lsq_lanes fp_divide_pair
@@ -24,7 +24,7 @@ sched_tb_seeds   := 1 2 3
 
 # $(call sched_tb_run,CASE,SEED)
 sched_tb_run = $(sched_tb_bin) +verilator+rand+reset+2 +verilator+seed+$(2) +seed=$(2) +test=$(1) \
-	$(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(sched_tb_build)/coverage_$(1)_$(2).dat) \
+	$(call coverage_file,unit/sched_tb_$(1)_$(2)) \
 	> $(sched_tb_build)/$(1)_$(2).log 2>&1; status=$$?; \
 	grep -E "^(PASS|FAIL)" $(sched_tb_build)/$(1)_$(2).log || echo "FAIL tb_sched $(1): no result (seed $(2))"; \
 	if [ $$status -ne 0 ] || ! grep -q "^PASS" $(sched_tb_build)/$(1)_$(2).log; then \
