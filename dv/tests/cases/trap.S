@@ -117,6 +117,22 @@ main:
   li t0, 6 + 2 * RUN_PASSES
   bne s10, t0, fail
 
+# atomics on the stack frame, which issue on the store port
+  li t0, 5
+  sw t0, 8(sp)
+  li t1, 3
+  addi t2, sp, 8
+  amoadd.w t0, t1, (t2)
+  amoswap.w a1, t1, (t2)
+  lw t1, 8(sp)
+  li a0, 7
+  li t2, 5
+  bne t0, t2, fail
+  li t2, 8
+  bne a1, t2, fail
+  li t2, 3
+  bne t1, t2, fail
+
   li a0, 0
 fail:
   ld ra, 0(sp)
