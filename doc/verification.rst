@@ -338,21 +338,62 @@ four-cycle minimum, and the replay-branch suite runs it at the top level.
 5 Cover Points
 =================
 
-The following events must each be reached by the suites. They are written as
-``cover property`` statements in the checkers.
+Each event of the following table must be reached by the tests. Names that
+begin with ``c_`` are ``cover property`` statements, and names that begin with
+``cp_`` are coverpoints of a covergroup, of which every bin must be reached. A
+name stands for every cover property and coverpoint that begins with it. The
+cover modules (``*_cover.sv``) are bound to their units beside the checkers,
+listed in ``rtl/dsc_chk.f`` and compiled into the unit testbenches of their
+units. ``make coverage`` reads this table, prints the count of each point in
+the unit testbenches and in each build's suites, and fails on a point that is
+missing or at zero. A point counted in ``both`` must be reached by the suites
+of each build, and one counted in ``any`` by any test.
 
-- A bundle that spans a line boundary, with a second-line live-in read from a
-  first-line live-out.
-- A bundle ended early by the 12 live-in limit.
-- Two checkpoints taken for one thread in one cycle.
-- A repair at each exit 0 to 3, and a repair with no checkpoint free.
-- A trap at each position 0 to 5 of a commit group.
-- A dispatch in the cycle of a broadcast of one of its sources.
-- A port whose reservation masks a candidate.
-- A lookup meeting a fill write on one way, and an invalidate meeting a fill
-  write.
-- Both threads resolving in one cycle.
-- A thread at its ROB cap and at its scheduler cap.
+============================  ======  ===================================================
+Cover point                   Runs    Event
+============================  ======  ===================================================
+c_line_bypass                 any     A trace bundle across a line boundary whose
+                                      second-line live-in is read from a first-line
+                                      live-out
+c_live_in_limit               any     A trace bundle ended early by the 12 live-in limit
+c_two_starts                  any     Two checkpoints taken for one thread in one cycle
+cp_repair_exit                any     A mispredict with a checkpoint at each exit 0 to 3
+c_exhausted                   any     A bundle renamed with no checkpoint free
+c_walk_start                  any     A walk started by a mispredict without a checkpoint
+c_walk_end                    any     A walk that ends
+cp_trap_position              any     A trap at each position 0 to 5 of a commit group
+c_dispatch_meets_broadcast    any     A dispatch in the cycle of a broadcast of one of its
+                                      sources
+c_reservation_masks           any     A candidate masked by its port's reservation
+c_fill_meets_lookup           any     A fill waiting for its line write while a lookup is
+                                      taken
+c_fill_meets_invalidate       any     A waiting fill met by a fence.i invalidate
+c_resolve_both                any     Resolutions of both threads in one cycle
+c_resolve_trap                any     A resolution in the cycle of a trap of its thread
+c_resolve_walk                any     A mispredict during a walk of its thread
+c_resolve_squash              any     A resolution in a flush cycle of its thread
+c_resolve_cancel              any     A resolution whose poison meets the cancel mask
+c_release_meets_alloc         any     A release and an allocation on one free list, for
+                                      each class
+c_rob_cap_reached             any     A thread at its ROB cap
+c_sched_cap_reached           any     A thread at its scheduler cap
+c_rob_cap_below               any     A ROB cap written below the thread's occupancy
+c_sched_cap_below             any     A scheduler cap written below the thread's occupancy
+c_rst_in_traffic              both    rst_n asserted with ROB rows held
+c_rst_first_access            both    An APB access in the first cycle after rst_n
+c_preset_in_traffic           both    presetn alone asserted with ROB rows held
+c_preset_first_access         both    An APB access in the first cycle after presetn
+cp_issue                      any     An issue on every port of each latency class that
+                                      its bank steers to it
+c_load_shadow                 any     A dependent issued in each shadow cycle (t+3, t+4,
+                                      t+5) of a load whose outcome is a hit, a miss or a
+                                      conflict
+c_demotion                    any     A thread demoted by the replay throttle
+cp_reg_read                   any     A read of every control register
+cp_reg_write                  any     A write of every writable control register
+cp_counter_read               any     A read of both words of every counter of both
+                                      thread blocks
+============================  ======  ===================================================
 
 =================
 6 Mutants
@@ -383,7 +424,9 @@ missed target and every feature not yet built.
 =========================
 
 ``.ci/run`` installs what the tests use, then runs lint and elab of both
-builds, the tests of both builds, and the mutants. A step counts the ``PASS``
+builds, the tests of both builds with coverage, the coverage report, the
+proofs where the Makefile has a ``formal`` target, and the mutants. A step
+counts the ``PASS``
 and ``FAIL`` lines it prints, or the closing count of ``make test``, and a step
 that exits with an error but counts no failure adds one. The tests of the two
 builds run side by side as two ``make test`` runs, so that each uses the cores
@@ -421,11 +464,15 @@ test-smt2         1,407  Model built in 292 s; test-rename_tb (1,073 s) in
                          the niced unit lane set the step's time
 test-lite           916  Side by side with test-smt2; model built in 193 s
 mutants             155
+coverage              -  Not in that run; the report alone takes about 10 s
+                         on merged data (section 9)
+formal                -  Not in that run
 ===========  ==========  ====================================================
 
 The aim of ten minutes for lint, elab and test, and the aim of half an hour
 once coverage, formal and mutants join, are both missed. Lint, elab and test
-took 1,512 s in this run.
+took 1,512 s in this run. The run with coverage instruments both test steps
+(section 8.5) and has not been timed on a clean clone.
 
 8.2 Top-Level Suites
 --------------------
@@ -508,3 +555,66 @@ each of its four seeds runs for 72 to 87 CPU seconds. The seeds now run side
 by side, so the run takes one seed's time rather than four (481 s against
 1,020 s one after the other, both on the shared machine). The build is
 unchanged, and it would shrink only with one call site for the cycle task.
+
+8.5 Coverage in the Test Run
+----------------------------
+
+Coverage is collected by the test run itself. ``.ci/run`` passes
+``COVERAGE=1`` to both test steps, which builds each top-level model with line
+and user coverage (``obj_<variant>_coverage``) and the unit testbenches with
+the same options, and every suite and seed writes its own data file. The
+suites are not run a second time. The cost was measured on the smt2 model
+while other builds loaded the machine (load 30 to 39 on 8 cores), by ``time``
+around the model build without ccache at 3 jobs and around the same runs of
+both models side by side. The results are given in the following table.
+The suite times include the simulator's own process.
+
+=====================  ==========  ===========  ========
+Run                    Plain       Coverage     Increase
+                       (CPU s)     (CPU s)
+=====================  ==========  ===========  ========
+Model build                   463          680       47%
+qsort-sha                    46.1         75.7       64%
+replay-random-1              45.3         73.4       62%
+rvc-fp                        8.1         12.6       56%
+=====================  ==========  ===========  ========
+
+Running the suites twice would cost a second model build and all of their
+time again, against about 62% of their time and 217 CPU seconds of build here,
+so the instrumented test run is the cheaper choice. Taking the test CPU time
+of section 8.3 and about 2,200 CPU seconds for the smt2 suites, the coverage
+adds about 1,400 CPU seconds to the smt2 suites and about 450 to the two model
+builds, a little under four minutes of wall time on 8 cores if the work
+spreads evenly. ``.ci/run`` therefore stays near 1,900 s, over the half hour,
+until the test steps are shortened further.
+
+=============
+9 Coverage
+=============
+
+``make coverage`` reports line and branch coverage of the shipped RTL, merged
+over the unit testbenches and the top-level suites of both builds, and counts
+the cover points of section 5. It reads the data that the last
+``make test COVERAGE=1`` of each build left under ``build/coverage/<variant>``,
+and runs that test first for a build that has none. The checkers, the cover
+modules and the testbenches are not counted.
+
+A line is a source line of a statement in a procedural block or function, and
+it is covered when any test executes it. Continuous assignments carry no line
+point, so units made of them alone (dsc_top, dsc_rename, dsc_backend) have no
+figures. A branch is an arm of an ``if``, ``case`` or conditional operator.
+Each unit must reach 90% of its lines and 90% of its branches, and so must the
+total. The report prints a ``PASS`` or ``FAIL`` line for each unit and the
+total, and writes the annotated sources and a list of every missed line and
+branch (``misses.txt``) under ``build/coverage/report``. A unit listed in
+``dv/known_issues.txt`` as ``coverage-<unit>`` is reported as known and does
+not fail the target.
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one a line: the source
+file, a text that the excluded lines hold, and the reason. Every line of the
+file that holds the text is left out. An exclusion without a reason, or one
+that no longer matches a line, fails the report. A reachable line that no
+test reaches gets a test, not an exclusion. The only exclusions are the
+bodies of functions that take generate parameters alone, which the simulator
+folds to constants, so that none of their points is ever counted.
+

@@ -75,9 +75,10 @@ The tool flow and tool versions are described in `tools/README.rst`.
 | `make elab VARIANT=smt2`       | Synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
 | `make test VARIANT=smt2`       | Unit tests, harness tests and the top-level suites, ending with `N passed, N failed` |
 | `make test VARIANT=lite`       | The top-level suites of the lite build (the unit tests do not depend on the build) |
+| `make coverage`                | Line, branch and cover-point coverage of both builds' instrumented test runs, 90% per unit |
 | `make model`                   | Murphi models of the replay protocol (outside CI)      |
 | `make mutants`                 | Deliberate one-line faults applied to copies, each run against its test |
-| `.ci/run`                      | Installs what it uses, then lint, elab and test of both builds, and the mutants |
+| `.ci/run`                      | Installs what it uses, then lint, elab and test of both builds, coverage and the mutants |
 
 ## Status and Results
 
