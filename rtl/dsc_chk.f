@@ -24,6 +24,7 @@ rename/dsc_free_cover.sv
 rename/dsc_rat_cover.sv
 sched/dsc_disp_cover.sv
 sched/dsc_sched_bank_cover.sv
+sched/dsc_replay_cover.sv
 fe/dsc_tc_cover.sv
 fe/dsc_tsel_cover.sv
 fe/dsc_tsel_queue_cover.sv

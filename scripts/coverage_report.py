@@ -324,11 +324,11 @@ def main():
             if rule == "both":
                 short = [build for build in ("smt2", "lite") if by_run.get(build, 0) == 0]
             else:
-                short = [] if sum(by_run.values()) else ["every run"]
+                short = [] if sum(by_run.values()) else ["all runs"]
             if short:
-                missing.append("%s in %s" % (key, " and ".join(short)))
+                missing.append("%s (%s)" % (key, " and ".join(short)))
         verdict("cover-" + name, not missing,
-                "%d points%s" % (len(instances), ", none of " + "; ".join(missing) if missing else ""),
+                "%d points%s" % (len(instances), ", at zero: " + ", ".join(missing) if missing else ""),
                 known, results)
 
     print("Report in %s (annotated sources, misses.txt)" % options.out)

@@ -12,7 +12,6 @@ module dsc_top_cover
     input logic          [   NumThreads-1:0][RobRowWidth-1:0] rows_used,
     input logic          [NumIssuePorts-1:0]                  iss_valid,
     input issue_t        [NumIssuePorts-1:0]                  iss,
-    input poison_t                                            poison_cancel,
     input logic          [   NumThreads-1:0]                  res_valid,
     input resolve_t      [   NumThreads-1:0]                  res,
     input logic          [ NumLoadPorts-1:0]                  ld_resp_valid,
@@ -21,8 +20,7 @@ module dsc_top_cover
     input thread_t                                            trap_thread,
     input logic          [   NumThreads-1:0]                  flush_valid,
     input logic          [   NumThreads-1:0]                  walk_start,
-    input logic          [   NumThreads-1:0]                  walk_busy,
-    input logic          [   NumThreads-1:0]                  demote
+    input logic          [   NumThreads-1:0]                  walk_busy
 );
 
   localparam int LoadPortFirst = 4;
@@ -105,7 +103,6 @@ module dsc_top_cover
 
   logic    [NumThreads-1:0] trap_thread_hot;
   logic    [NumThreads-1:0] mispredict;
-  logic    [NumThreads-1:0] cancelled;
   logic    [NumThreads-1:0] repair;
   logic    [           1:0] repair_exit;
 
@@ -113,7 +110,6 @@ module dsc_top_cover
     for (int t = 0; t < NumThreads; t++) begin
       trap_thread_hot[t] = trap_valid && trap_thread == thread_t'(t);
       mispredict[t]      = res_valid[t] && res[t].mispredict;
-      cancelled[t]       = res_valid[t] && |(res[t].poison & poison_cancel);
       repair[t]          = mispredict[t] && res[t].ckpt.valid;
     end
     repair_exit = repair[0] ? res[0].ckpt.exit : res[1].ckpt.exit;
@@ -131,8 +127,6 @@ module dsc_top_cover
   c_resolve_squash :
   cover property (disable iff (!rst_n) |(res_valid & flush_valid));
 
-  c_resolve_cancel :
-  cover property (disable iff (!rst_n) |cancelled);
 
   covergroup cg_repair @(posedge clk);
     cp_repair_exit: coverpoint repair_exit iff (rst_n && |repair) {
@@ -145,8 +139,6 @@ module dsc_top_cover
   c_walk_start :
   cover property (disable iff (!rst_n) |walk_start);
 
-  c_demotion :
-  cover property (disable iff (!rst_n) |demote);
 
   // ===========================================================================
   // Load outcomes in the shadow
@@ -237,7 +229,6 @@ bind dsc_top dsc_top_cover u_top_cover (
     .rows_used    (avail_link.rows_used),
     .iss_valid    (iss_valid),
     .iss          (iss),
-    .poison_cancel(poison_cancel),
     .res_valid    (res_valid),
     .res          (res),
     .ld_resp_valid(ld_resp_valid),
@@ -246,6 +237,5 @@ bind dsc_top dsc_top_cover u_top_cover (
     .trap_thread  (trap.thread),
     .flush_valid  (flush_valid),
     .walk_start   (event_link.walk),
-    .walk_busy    (event_link.walk_busy),
-    .demote       (u_backend.poison_if.demote)
+    .walk_busy    (event_link.walk_busy)
 );

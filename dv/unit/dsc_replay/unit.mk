@@ -11,6 +11,7 @@ dsc_replay_sources := \
 	rtl/sched/dsc_replay_throttle.sv \
 	rtl/sched/dsc_replay.sv \
 	rtl/sched/dsc_replay_chk.sv \
+	rtl/sched/dsc_replay_cover.sv \
 	dv/unit/dsc_replay/tb_dsc_replay.sv
 dsc_replay_flags   := --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style --top-module tb_dsc_replay --build-jobs 4 \
