@@ -22,6 +22,7 @@ pm/dsc_pm_cover.sv
 rob/dsc_rob_cover.sv
 rename/dsc_free_cover.sv
 rename/dsc_rat_cover.sv
+rename/dsc_ckpt_cover.sv
 sched/dsc_disp_cover.sv
 sched/dsc_sched_bank_cover.sv
 sched/dsc_replay_cover.sv

@@ -19,8 +19,7 @@ module dsc_top_cover
     input logic                                               trap_valid,
     input thread_t                                            trap_thread,
     input logic          [   NumThreads-1:0]                  flush_valid,
-    input logic          [   NumThreads-1:0]                  walk_start,
-    input logic          [   NumThreads-1:0]                  walk_busy
+    input logic          [   NumThreads-1:0]                  walk_start
 );
 
   localparam int LoadPortFirst = 4;
@@ -121,8 +120,6 @@ module dsc_top_cover
   c_resolve_trap :
   cover property (disable iff (!rst_n) |(res_valid & trap_thread_hot));
 
-  c_resolve_walk :
-  cover property (disable iff (!rst_n) |(mispredict & walk_busy));
 
   c_resolve_squash :
   cover property (disable iff (!rst_n) |(res_valid & flush_valid));
@@ -236,6 +233,5 @@ bind dsc_top dsc_top_cover u_top_cover (
     .trap_valid   (trap_valid),
     .trap_thread  (trap.thread),
     .flush_valid  (flush_valid),
-    .walk_start   (event_link.walk),
-    .walk_busy    (event_link.walk_busy)
+    .walk_start   (event_link.walk)
 );
