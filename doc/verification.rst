@@ -372,12 +372,14 @@ c_resolve_both                any     Resolutions of both threads in one cycle
 c_resolve_trap                any     A resolution in the cycle of a trap of its thread
 c_resolve_walk                any     A mispredict during a walk of its thread
 c_resolve_squash              any     A resolution in a flush cycle of its thread
-c_resolve_cancel              any     A resolution whose poison meets the cancel mask
+c_resolve_cancel              any     A resolution whose poison meets the cancel mask,
+                                      which only the replay testbench presents
 c_release_meets_alloc         any     A release and an allocation on one free list, for
                                       each class
 c_rob_cap_reached             any     A thread at its ROB cap
 c_sched_cap_reached           any     A thread at its scheduler cap
-c_rob_cap_below               any     A ROB cap written below the thread's occupancy
+c_rob_cap_below               any     A ROB cap written below the thread's occupancy, which
+                                      the thread-select testbench presents
 c_sched_cap_below             any     A scheduler cap written below the thread's occupancy
 c_rst_in_traffic              both    rst_n asserted with ROB rows held
 c_rst_first_access            both    An APB access in the first cycle after rst_n
@@ -464,8 +466,8 @@ test-smt2         1,407  Model built in 292 s; test-rename_tb (1,073 s) in
                          the niced unit lane set the step's time
 test-lite           916  Side by side with test-smt2; model built in 193 s
 mutants             155
-coverage              -  Not in that run; the report alone takes about 10 s
-                         on merged data (section 9)
+coverage              -  Not in that run; the report alone took 3 s on the
+                         data of section 9.1
 formal                -  Not in that run
 ===========  ==========  ====================================================
 
@@ -617,4 +619,52 @@ that no longer matches a line, fails the report. A reachable line that no
 test reaches gets a test, not an exclusion. The only exclusions are the
 bodies of functions that take generate parameters alone, which the simulator
 folds to constants, so that none of their points is ever counted.
+
+9.1 Measured Figures
+--------------------
+
+The figures below were measured by ``make coverage`` on a partial run, made
+while other builds loaded the machine. It holds the smt2 build's data of seven
+unit testbenches (dsc_pm, dsc_ckpt, dsc_free, dsc_tsel, dsc_tc, dsc_replay and
+dsc_rob) and of fourteen suites (qsort-sha, replay-random-1, rvc-fp,
+trap-fencei, branchy, reset-rst, reset-preset, replay-throttle in both runs,
+replay-shadow, caps, corner-fencei-fill, corner-asid and replay-random-2). The
+first three suites ran on a model built before the cover modules were added,
+which has the same line and branch points. The lite build, the other unit
+testbenches and the other suites were not run with coverage, so the figures
+of record come from a full ``make test COVERAGE=1`` of both builds, as in CI.
+The following table gives the figures of this run.
+
+===========  ============  =====  ============  ========
+Unit         Lines         (%)    Branches      (%)
+===========  ============  =====  ============  ========
+dsc_ckpt       171 of 171  100.0    107 of 107     100.0
+dsc_disp       200 of 200  100.0      99 of 99     100.0
+dsc_free         44 of 44  100.0      24 of 24     100.0
+dsc_pm         106 of 106  100.0      57 of 58      98.3
+dsc_rat        102 of 102  100.0      79 of 80      98.8
+dsc_replay       48 of 48  100.0      33 of 34      97.1
+dsc_rob        391 of 391  100.0    135 of 135     100.0
+dsc_sched      302 of 302  100.0      89 of 89     100.0
+dsc_tc           63 of 63  100.0      58 of 60      96.7
+dsc_tfill      160 of 165   97.0    102 of 108      94.4
+dsc_tsel       212 of 212  100.0      90 of 91      98.9
+lib                3 of 3  100.0        6 of 6     100.0
+total        1802 of 1807   99.7    879 of 891      98.7
+===========  ============  =====  ============  ========
+
+Every unit is above 90% in this run. The nearest to the line is dsc_tfill at
+94.4% of branches, whose misses are a trace path disabled while a block is
+being encoded, which no measured run presented, and the false arms of three
+conditions. dsc_tc follows at 96.7%. The misses of every
+unit are listed in ``build/coverage/report/misses.txt``.
+
+Every cover point of section 5 was reached in this run except two groups.
+The lite build was not run, so the four reset points are not yet counted in
+it. The store port's late class (``cp_issue_st``) was added, with the atomics
+of ``trap.S`` that reach it, after the measured model was built. Those atomics
+pass against the reference simulator. Note that c_resolve_cancel, c_resolve_walk
+and the two cap points below occupancy are reached by unit testbenches alone
+(dsc_replay, dsc_ckpt and dsc_tsel), because the harness never presents these
+meetings at the ports.
 
