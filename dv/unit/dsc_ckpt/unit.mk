@@ -13,10 +13,11 @@ dsc_ckpt_SOURCES := rtl/pkg/dsc_pkg.sv dv/unit/dsc_tb_pkg.sv \
                     rtl/if/dsc_walk_if.sv \
                     rtl/rename/dsc_ckpt.sv \
                     rtl/rename/dsc_ckpt_chk.sv \
+                    rtl/rename/dsc_ckpt_cover.sv \
                     dv/unit/dsc_ckpt/tb_dsc_ckpt.sv
 
 ifeq ($(COVERAGE),1)
-dsc_ckpt_VFLAGS  += --coverage-line --coverage-toggle
+dsc_ckpt_VFLAGS  += $(COVERAGE_VFLAGS)
 endif
 
 .PHONY: build-dsc_ckpt test-dsc_ckpt
@@ -27,5 +28,6 @@ build-dsc_ckpt:
 
 test-dsc_ckpt: build-dsc_ckpt
 	@set -e; for seed in $(dsc_ckpt_SEEDS); do \
-	  (cd $(dsc_ckpt_BUILD) && ./obj/Vtb_dsc_ckpt +verilator+rand+reset+2 +seed=$$seed); \
+	  (cd $(dsc_ckpt_BUILD) && ./obj/Vtb_dsc_ckpt +verilator+rand+reset+2 +seed=$$seed \
+	    $(call coverage_file,unit/dsc_ckpt_$$seed)); \
 	done

@@ -75,9 +75,10 @@ The tool flow and tool versions are described in `tools/README.rst`.
 | `make elab VARIANT=smt2`       | Synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
 | `make test VARIANT=smt2`       | Unit tests, harness tests and the top-level suites, ending with `N passed, N failed` |
 | `make test VARIANT=lite`       | The top-level suites of the lite build (the unit tests do not depend on the build) |
+| `make coverage`                | Line, branch and cover-point coverage of both builds' instrumented test runs, 90% per unit |
 | `make model`                   | Murphi models of the replay protocol (outside CI)      |
 | `make mutants`                 | Deliberate one-line faults applied to copies, each run against its test |
-| `.ci/run`                      | Installs what it uses, then lint, elab and test of both builds, and the mutants |
+| `.ci/run`                      | Installs what it uses, then lint, elab and test of both builds, coverage and the mutants |
 
 ## Status and Results
 
@@ -107,6 +108,7 @@ The following results were measured, each by the make target named.
 | Other thread's rename rate during repairs              | 137% of its rate outside them (target 90%) | `make top-repair`                |
 | Walk rate with the checkpoints exhausted               | 5.76 ROB entries and 5.65 uops a cycle over 19 walks, each in 2 + ceil(n/6) cycles (specified 6) | `make top-recovery-walk` |
 | Thread 1's issue rate with thread 0 demoted, and without the throttle | 2.73 and 2.67 uops a cycle | `make top-replay-throttle`      |
+| Line and branch coverage of the shipped RTL, partial run (smt2, 7 unit testbenches, 14 suites) | 99.7% of lines and 98.7% of branches, every unit over 94% (target 90%) | `make coverage` |
 | Replay models, pipeline and messages                   | 617,522 and 1,830,839 states, no error   | `make model`                       |
 | Whole engine, synthesis before layout at 2.5 ns        | 1,293,027 cells, worst slack -794 ps, layout estimate -243 ps | `make synth`  |
 | Synthesis of the units at 2.5 ns                       | `syn/timing.rst`                         | `make synth SYNTH_TOP=<unit>`      |
