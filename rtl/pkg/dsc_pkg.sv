@@ -57,9 +57,22 @@ package dsc_pkg;
   localparam int CkptsPerThread  = 16;
   localparam int CkptIdWidth     = 4;
 
-  // Reorder buffer
+  // Scheduler, poison and ROB sizes. DSC_SMALL shrinks them for the proofs.
+`ifdef DSC_SMALL
+  localparam int BankEntries     = 4;
+  localparam int PoisonWidth     = 4;
+  localparam int PoisonIdWidth   = 2;
+  localparam int RobRows         = 4;
+  localparam int RobRowWidth     = 2;
+`else
+  localparam int BankEntries     = 24;
+  localparam int PoisonWidth     = 16;
+  localparam int PoisonIdWidth   = 4;
   localparam int RobRows         = 56;
   localparam int RobRowWidth     = 6;
+`endif
+
+  // Reorder buffer
   localparam int RobCols         = 4;
   localparam int RobColWidth     = 2;
   localparam int RobEntries      = RobRows * RobCols;
@@ -77,7 +90,6 @@ package dsc_pkg;
 
   // Scheduler
   localparam int NumBanks        = 4;
-  localparam int BankEntries     = 24;
   localparam int BankIndexWidth  = 5;
   localparam int BankWritePorts  = 6;
   localparam int NumIssuePorts   = 9;
@@ -87,10 +99,6 @@ package dsc_pkg;
   localparam int NumCompLanes    = NumIssuePorts + NumLateLanes + NumLsqLanes;
   localparam int NumWakeBuses    = NumIssuePorts + NumLateLanes;
   localparam int BankShare       = 6;
-
-  // Poison: a bit lives from load select to one cycle after its outcome acts
-  localparam int PoisonWidth     = 16;
-  localparam int PoisonIdWidth   = 4;
 
   // Fixed latencies, select to result
   localparam int LatAlu          = 1;
