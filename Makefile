@@ -49,10 +49,10 @@ PKG_FILES := $(filter $(RTL_DIR)/pkg/%,$(RTL_FILES))
 IF_FILES := $(filter $(RTL_DIR)/if/%,$(RTL_FILES))
 MODULES := $(call module_names,$(RTL_FILES))
 
-# Checkers of the modules that this build holds
+# Checkers of the modules that this build holds, the proof checkers included
 CHK_ALL := $(call flist_sources,$(CHK_FLIST))
-CHK_FILES := $(foreach file,$(CHK_ALL),\
-  $(if $(filter $(patsubst %_chk,%,$(basename $(notdir $(file)))),$(MODULES)),$(file)))
+chk_module = $(patsubst %_chk,%,$(patsubst %_formal_chk,%,$(basename $(notdir $(1)))))
+CHK_FILES := $(foreach file,$(CHK_ALL),$(if $(filter $(call chk_module,$(file)),$(MODULES)),$(file)))
 
 LINT_TOPS := dsc_top
 ELAB_TOPS := dsc_top
@@ -203,7 +203,7 @@ $(TEST_DIR)/%.result: FORCE
 	printf '%-5s %-40s %5d s  %s\n' "$$result" "$*" "$$seconds" "$$note"
 
 # =============================================================================
-# Models and mutants
+# Models, proofs and mutants
 # =============================================================================
 
 ifneq ($(wildcard dv/model/model.mk),)
@@ -211,6 +211,13 @@ ifneq ($(wildcard dv/model/model.mk),)
 else
 model:
 	@echo "dv/model/model.mk is missing, so no model can run"; exit 1
+endif
+
+ifneq ($(wildcard dv/formal/formal.mk),)
+  include dv/formal/formal.mk
+else
+formal:
+	@echo "dv/formal/formal.mk is missing, so no proof can run"; exit 1
 endif
 
 mutants: FORCE

@@ -939,9 +939,10 @@ A cancelled uop is selected again within the reissue bound of 23 cycles
 (``ReissueBound``, one less than ``BankEntries``). The bound counts the cycles
 from the cancel to the uop's next select in which the uop is a select
 candidate and is not selected. A cycle is not counted while an operand of the
-uop waits for its producer's broadcast, while its thread is demoted, or while a
-serializing uop is not yet its thread's oldest. A cancel acting in a later
-cycle starts the count again from that cycle. A conflicted load is a candidate
+uop waits for its producer's broadcast, while its thread is demoted, while a
+serializing uop is not yet its thread's oldest, or while the uop is a load and
+neither load port offers a free poison bit. A cancel acting in a later cycle
+starts the count again from that cycle. A conflicted load is a candidate
 from its cancel cycle, so with no older competitor it is selected in that cycle.
 
 The bound follows from the select order. In a cycle in which the uop is a
@@ -950,7 +951,8 @@ its ports, because a candidate always has a port whose result cycle is free
 (only I0 mixes latencies, and its ALU uops can also take I1). Each of the other
 23 entries is selected at most once between two cancels, and an entry written
 later is younger than the uop. The replay throttle's demotion places a thread's
-entries after all others, so its cycles are not counted.
+entries after all others, so its cycles are not counted. With 4 entries per
+bank, the size of the proof in section 11.1, the bound is 3 cycles.
 
 dsc_replay counts, per thread, the load outcomes that cancel (miss or conflict)
 over consecutive windows of ``RegReplayWin`` cycles starting after reset. A
@@ -1136,6 +1138,50 @@ entries.
 
 Checkpoint restore plus re-application of the last-writer slots is also proved
 equal to serial rename.
+
+11.1 Scheduling Proof
+=====================
+
+The proofs are built with the define ``DSC_SMALL``, which sets the scheduler,
+poison and ROB sizes given in the following table. Every other size is the
+full one.
+
+===============  =========  ==========
+Constant         Full size  DSC_SMALL
+===============  =========  ==========
+BankEntries      24         4
+PoisonWidth      16         4
+PoisonIdWidth    4          2
+RobRows          56         4
+RobRowWidth      6          2
+===============  =========  ==========
+
+The scheduler part of invariant 2 is proved on one ``dsc_sched_bank`` with the
+port reservations of its three issue ports (``dsc_sched_port``). The bank
+number is free and stays constant after reset. Wakeups, masks, demotion, load
+bits, flushes and the head ages are free in every cycle. Dispatch writes obey
+three rules, which the proof assumes:
+
+* a bundle is of one thread,
+* a bundle takes no more entries than the bank reports free in its counts,
+* a uop is written only to a bank with a port for its unit.
+
+The proof shows the following for every entry:
+
+* an entry is not selected twice without a cancel of it in between, where a
+  conflicted load's own cancel counts in its own cycle,
+* an entry is freed exactly once per write, is never written while it holds a
+  uop, and the bank's counts equal the entries held,
+* a cancelled uop is selected again within the reissue bound of section 7.7.
+
+The proof is unbounded (property-directed reachability). It uses the order of
+the age matrix, the payload fields fixed at write and the select budget of
+section 7.7 as lemmas, each of which is proved with the rest. The proof
+replaces the clock gate wrapper with a plain connection, because the enable
+latch would need a model with both clock edges. A bank is gated only while it
+holds no entry and takes no write. Each flop that can change in that state is
+rewritten by the next entry write before it is read, so the bank behaves the
+same.
 
 ==========
 12 Targets

@@ -508,3 +508,46 @@ each of its four seeds runs for 72 to 87 CPU seconds. The seeds now run side
 by side, so the run takes one seed's time rather than four (481 s against
 1,020 s one after the other, both on the shared machine). The build is
 unchanged, and it would shrink only with one call site for the cycle task.
+
+=================
+9 Formal Proofs
+=================
+
+``make formal`` runs the proofs with SymbiYosys at the reduced configuration
+of the specification, section 11.1. Each proof prints ``PASS`` with
+``induction`` for an unbounded proof or the depth of a bounded one, and any
+other outcome fails the target. The proof tops and their job files are kept in
+``dv/formal/``. The properties are written once as concurrent assertions in
+the checkers ``dsc_sched_formal_chk`` (bound to ``dsc_sched_bank``). Under
+``FORMAL`` each implication is written out as the single Boolean expression
+that the proof reads, and the dispatch rules become assumptions. The same
+checker runs in the unit testbenches, where the dispatch rules are checked as
+assertions.
+
+The proof parts are given in the following table. The run times were measured
+by ``make formal`` on the shared machine with other proofs running.
+
+============  ======================================  ==========  =========
+Part          Size                                    Bound       Time (s)
+============  ======================================  ==========  =========
+sched bank    One bank of 4 entries, its 3 ports,     induction   128
+              4 poison bits
+============  ======================================  ==========  =========
+
+Each part has a deliberate test bug in ``dv/formal/planted_sched.tsv``. The
+bugs are applied to a copy under ``build/formal/planted/``, never to the
+design, and ``make formal`` fails unless the proof fails on each copy with a
+failed assertion. They are listed in the following table.
+
+==================  ===================================  ====================
+Bug                 Fault                                Caught by
+==================  ===================================  ====================
+sched-issue-once    A selected entry stays a candidate   a_issue_once
+sched-reissue       Younger entries count as ahead in    a_reissue_budget
+                    select
+sched-free-once     An empty entry counts as leaving     a_count_held
+==================  ===================================  ====================
+
+The checker runs under the simulator in ``tb_dsc_sched`` and ``tb_sched``
+(``make sva``) as well as under Verilator in ``test-dsc_sched`` and
+``test-sched_tb``.

@@ -10,6 +10,7 @@ rename/dsc_ckpt_chk.sv
 sched/dsc_disp_chk.sv
 sched/dsc_sched_bank_chk.sv
 sched/dsc_sched_chk.sv
+sched/dsc_sched_formal_chk.sv
 sched/dsc_replay_chk.sv
 sched/dsc_backend_chk.sv
 fe/dsc_tc_chk.sv

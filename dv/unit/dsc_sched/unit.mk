@@ -18,6 +18,7 @@ dsc_sched_sources := \
 	rtl/sched/dsc_sched.sv \
 	rtl/sched/dsc_sched_bank_chk.sv \
 	rtl/sched/dsc_sched_chk.sv \
+	rtl/sched/dsc_sched_formal_chk.sv \
 	dv/unit/dsc_sched/tb_dsc_sched.sv
 dsc_sched_flags   := --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style --top-module tb_dsc_sched --build-jobs 4 --unroll-count 1 --unroll-stmts 1 \

@@ -571,7 +571,9 @@ module tb_sched;
     flush_if.invalidate = 1'b0;
     flush_if.oldest_valid = '0;
     flush_if.oldest_age = '0;
-    for (int t = 0; t < NumThreads; t++) flush_if.arch_map[t] = arch_map[t];
+    for (int t = 0; t < NumThreads; t++) begin
+      for (int r = 0; r < NumArchRegs; r++) flush_if.arch_map[t][r] = arch_map[t][r];
+    end
     ctrl_if.trace_en = 1'b1;
     ctrl_if.thread_en = '1;
     ctrl_if.policy_rr = 1'b0;

@@ -1,0 +1,124 @@
+// =============================================================================
+// dsc_formal_sched.sv : proof top of one scheduler bank
+// =============================================================================
+
+module dsc_formal_sched
+  import dsc_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Every input of the bank is free
+    input logic         [              1:0] bank,
+    input logic         [  BundleWidth-1:0] write_valid,
+    input sched_write_t [  BundleWidth-1:0] write_entry,
+    input logic         [ NumWakeBuses-1:0] wake_valid,
+    input ptag_t        [ NumWakeBuses-1:0] wake_tag,
+    input poison_t      [NumIssuePorts-1:0] wake_poison_q,
+    input poison_t                          clear_next,
+    input poison_t                          cancel_next,
+    input poison_t                          miss_next,
+    input logic         [   NumThreads-1:0] demote_next,
+    input logic         [ NumLoadPorts-1:0] bit_ready,
+    input poison_id_t   [ NumLoadPorts-1:0] bit_id,
+    input logic         [   NumThreads-1:0] flush_valid,
+    input logic         [   NumThreads-1:0] flush_all,
+    input age_t         [   NumThreads-1:0] flush_age,
+    input logic         [   NumThreads-1:0] head_valid,
+    input age_t         [   NumThreads-1:0] head_age
+);
+
+  // ===========================================================================
+  // Reset and bank number
+  // ===========================================================================
+
+  logic start_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    start_q <= 1'b0;
+  end
+
+  m_reset_start :
+  assume property (@(posedge clk) !start_q || !rst_n);
+
+  m_bank_constant :
+  assume property (@(posedge clk) start_q || bank == $past(bank));
+
+  // ===========================================================================
+  // Bank and its port reservations
+  // ===========================================================================
+
+  logic       [BankPorts-1:0]                    issue_valid;
+  logic       [BankPorts-1:0]                    issue_wake;
+  issue_t     [BankPorts-1:0]                    issue;
+  lat_class_e [BankPorts-1:0]                    issue_class;
+  logic       [BankPorts-1:0][NumLatClasses-1:0] class_busy;
+
+  // The ports take the masks that act this cycle, as the replay unit presents them
+  poison_t                                       clear_q;
+  poison_t                                       cancel_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_q  <= '0;
+      cancel_q <= '0;
+    end else begin
+      clear_q  <= clear_next;
+      cancel_q <= cancel_next;
+    end
+  end
+
+  dsc_sched_bank u_bank (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .bank         (bank),
+      .write_valid  (write_valid),
+      .write_entry  (write_entry),
+      .wake_valid   (wake_valid),
+      .wake_tag     (wake_tag),
+      .wake_poison_q(wake_poison_q),
+      .clear_next   (clear_next),
+      .cancel_next  (cancel_next),
+      .miss_next    (miss_next),
+      .demote_next  (demote_next),
+      .bit_ready    (bit_ready),
+      .bit_id       (bit_id),
+      .flush_valid  (flush_valid),
+      .flush_all    (flush_all),
+      .flush_age    (flush_age),
+      .head_valid   (head_valid),
+      .head_age     (head_age),
+      .class_busy   (class_busy),
+      .issue_valid  (issue_valid),
+      .issue_wake   (issue_wake),
+      .issue        (issue),
+      .issue_class  (issue_class),
+      .clock_enable (),
+      .count        (),
+      .waiting      ()
+  );
+
+  for (genvar port = 0; port < BankPorts; port++) begin : g_port
+    dsc_sched_port u_port (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .select_valid (issue_valid[port]),
+        .select_wake  (issue_wake[port]),
+        .select_class (issue_class[port]),
+        .select_thread(issue[port].thread),
+        .select_age   (issue[port].age),
+        .select_dst   (issue[port].dst_tag),
+        .select_poison(issue[port].poison),
+        .clear        (clear_q),
+        .cancel       (cancel_q),
+        .flush_valid  (flush_valid),
+        .flush_all    (flush_all),
+        .flush_age    (flush_age),
+        .class_busy   (class_busy[port]),
+        .bus_valid    (),
+        .bus_tag      (),
+        .bus_poison   ()
+    );
+  end
+
+endmodule
