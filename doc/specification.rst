@@ -1174,7 +1174,7 @@ The proof shows the following for every entry:
   uop, and the bank's counts equal the entries held,
 * a cancelled uop is selected again within the reissue bound of section 7.7.
 
-The proof is unbounded (property-directed reachability). It uses the order of
+The bank proof is unbounded (property-directed reachability). It uses the order of
 the age matrix, the payload fields fixed at write and the select budget of
 section 7.7 as lemmas, each of which is proved with the rest. The proof
 replaces the clock gate wrapper with a plain connection, because the enable
@@ -1182,6 +1182,29 @@ latch would need a model with both clock edges. A bank is gated only while it
 holds no entry and takes no write. Each flop that can change in that state is
 rewritten by the next entry write before it is read, so the bank behaves the
 same.
+
+The ROB part of invariant 2 is proved on ``dsc_rob`` with 4 rows of 4 entries.
+Completions, poison masks and dispatch are free within the rules of the
+Dschubba-SMT Interface Specification, and the resolution and walk lanes are
+held idle, so every flush in this proof is a full one. The proof assumes the
+following:
+
+* a bundle has contiguous lanes and consecutive ages, fills its thread's tail
+  row from its next column and then takes one or two rows that are not held,
+  in that order,
+* a thread does not dispatch in a cycle in which it is flushed,
+* a completion names a held uop of its own thread that has not completed, and
+  two lanes never name one uop.
+
+The proof checks that every commit lane names a held uop of the committing
+thread, that no held uop of that thread is older unless a lower lane commits
+it, that the lanes are in age order, and that no uop commits in the cycle of a
+partial flush that cuts it. A uop that a flush squashes is no longer held, so
+it can never commit. The proof is bounded at a depth of 8 cycles. A uop written
+in cycle d completes in d+1 at the earliest, is picked in d+2 and shows on the
+commit port in d+3, which returns its row to the pool. A second bundle can take
+that row in d+4 and commit from it in d+7, so the depth covers the reuse of a
+row by a later uop.
 
 ==========
 12 Targets

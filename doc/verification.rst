@@ -518,7 +518,8 @@ of the specification, section 11.1. Each proof prints ``PASS`` with
 ``induction`` for an unbounded proof or the depth of a bounded one, and any
 other outcome fails the target. The proof tops and their job files are kept in
 ``dv/formal/``. The properties are written once as concurrent assertions in
-the checkers ``dsc_sched_formal_chk`` (bound to ``dsc_sched_bank``). Under
+the checkers ``dsc_sched_formal_chk`` (bound to ``dsc_sched_bank``) and
+``dsc_rob_formal_chk`` (bound to ``dsc_rob``). Under
 ``FORMAL`` each implication is written out as the single Boolean expression
 that the proof reads, and the dispatch rules become assumptions. The same
 checker runs in the unit testbenches, where the dispatch rules are checked as
@@ -532,7 +533,13 @@ Part          Size                                    Bound       Time (s)
 ============  ======================================  ==========  =========
 sched bank    One bank of 4 entries, its 3 ports,     induction   128
               4 poison bits
+rob           dsc_rob with 4 rows of 4 entries,       depth 8     failed
+              resolution and walk lanes idle
 ============  ======================================  ==========  =========
+
+The ROB proof does not finish. Its fifth step took 5 minutes and its sixth
+did not end within the 600 s limit, so ``make formal`` fails on it, as the
+known issues record.
 
 Each part has a deliberate test bug in ``dv/formal/planted_sched.tsv``. The
 bugs are applied to a copy under ``build/formal/planted/``, never to the
@@ -546,8 +553,10 @@ sched-issue-once    A selected entry stays a candidate   a_issue_once
 sched-reissue       Younger entries count as ahead in    a_reissue_budget
                     select
 sched-free-once     An empty entry counts as leaving     a_count_held
+rob-commit-order    A commit group runs on past an       not run to its end
+                    uncompleted uop
 ==================  ===================================  ====================
 
-The checker runs under the simulator in ``tb_dsc_sched`` and ``tb_sched``
-(``make sva``) as well as under Verilator in ``test-dsc_sched`` and
-``test-sched_tb``.
+The checkers run under the simulator in ``tb_dsc_sched``, ``tb_sched``,
+``tb_dsc_rob`` and ``tb_rob`` (``make sva``) as well as under Verilator in the
+unit tests of the same names.

@@ -3,6 +3,7 @@
 // =============================================================================
 
 rob/dsc_rob_chk.sv
+rob/dsc_rob_formal_chk.sv
 pm/dsc_pm_chk.sv
 rename/dsc_free_chk.sv
 rename/dsc_rat_chk.sv

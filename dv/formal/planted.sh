@@ -8,6 +8,7 @@ set -uo pipefail
 table=$1
 work=$2
 limit=$3
+only=${4:-}
 root=$(pwd)
 missed=0
 
@@ -16,6 +17,7 @@ work=$(cd "$work" && pwd)
 
 while IFS=$'\t' read -r id proof file line old new job task; do
   [[ -z $id || $id == \#* ]] && continue
+  [[ -n $only && $proof != "$only" ]] && continue
   copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"

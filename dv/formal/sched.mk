@@ -13,5 +13,5 @@ $(FORMAL_DIR)/sched_bank.result: FORCE
 $(FORMAL_DIR)/sched_planted.result: FORCE
 	@mkdir -p $(@D)
 	@dv/formal/planted.sh dv/formal/planted_sched.tsv $(FORMAL_DIR)/planted $(FORMAL_TIMEOUT) \
-	  > $@.out; status=$$?; cat $@.out; \
+	  "sched bank" > $@.out; status=$$?; cat $@.out; \
 	  if [ $$status -eq 0 ]; then echo PASS > $@; else echo FAIL > $@; exit 1; fi

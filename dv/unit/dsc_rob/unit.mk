@@ -18,6 +18,7 @@ dsc_rob_sources := \
 	rtl/rob/dsc_rob_walk.sv \
 	rtl/rob/dsc_rob.sv \
 	rtl/rob/dsc_rob_chk.sv \
+	rtl/rob/dsc_rob_formal_chk.sv \
 	dv/unit/dsc_rob/tb_dsc_rob.sv
 dsc_rob_flags := --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style --top-module tb_dsc_rob --build-jobs 2 \
