@@ -521,9 +521,9 @@ other outcome fails the target. The proof tops and their job files are kept in
 the checkers ``dsc_sched_formal_chk`` (bound to ``dsc_sched_bank``) and
 ``dsc_rob_formal_chk`` (bound to ``dsc_rob``). Under
 ``FORMAL`` each implication is written out as the single Boolean expression
-that the proof reads, and the dispatch rules become assumptions. The same
-checker runs in the unit testbenches, where the dispatch rules are checked as
-assertions.
+that the proof reads, and the bank's dispatch rules become assumptions. In the
+unit testbenches those rules are checked as assertions. The ROB's port rules
+are assumptions of its proof top alone.
 
 The proof parts are given in the following table. The run times were measured
 by ``make formal`` on the shared machine with other proofs running.
@@ -531,20 +531,22 @@ by ``make formal`` on the shared machine with other proofs running.
 ============  ======================================  ==========  =========
 Part          Size                                    Bound       Time (s)
 ============  ======================================  ==========  =========
-sched bank    One bank of 4 entries, its 3 ports,     induction   128
+sched bank    One bank of 4 entries, its 3 ports,     induction   114
               4 poison bits
 rob           dsc_rob with 4 rows of 4 entries,       depth 8     failed
               resolution and walk lanes idle
 ============  ======================================  ==========  =========
 
-The ROB proof does not finish. Its fifth step took 5 minutes and its sixth
-did not end within the 600 s limit, so ``make formal`` fails on it, as the
-known issues record.
+The ROB proof does not finish. On the shared machine its fifth step took 5
+minutes and its sixth had not ended when the run was stopped after 15 minutes,
+so ``make formal`` fails on it at its 600 s limit, as the known issues record.
+The bank proof and its three planted bugs together took 3.5 minutes.
 
 Each part has a deliberate test bug in ``dv/formal/planted_sched.tsv``. The
 bugs are applied to a copy under ``build/formal/planted/``, never to the
-design, and ``make formal`` fails unless the proof fails on each copy with a
-failed assertion. They are listed in the following table.
+design, and ``make formal`` fails unless the bank proof fails on each of its
+copies with a failed assertion. The ROB's bug joins ``make formal`` once its
+proof passes. The bugs are listed in the following table.
 
 ==================  ===================================  ====================
 Bug                 Fault                                Caught by
@@ -553,8 +555,8 @@ sched-issue-once    A selected entry stays a candidate   a_issue_once
 sched-reissue       Younger entries count as ahead in    a_reissue_budget
                     select
 sched-free-once     An empty entry counts as leaving     a_count_held
-rob-commit-order    A commit group runs on past an       not run to its end
-                    uncompleted uop
+rob-commit-order    A commit group runs on past an       not run while the
+                    uncompleted uop                      proof fails
 ==================  ===================================  ====================
 
 The checkers run under the simulator in ``tb_dsc_sched``, ``tb_sched``,

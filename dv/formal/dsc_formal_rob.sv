@@ -25,14 +25,11 @@ module dsc_formal_rob
   // Reset
   // ===========================================================================
 
-  logic start_q = 1'b1;
-
-  always_ff @(posedge clk) begin
-    start_q <= 1'b0;
-  end
-
-  m_reset_start :
-  assume property (@(posedge clk) !start_q || !rst_n);
+  dsc_formal_start u_start (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start()
+  );
 
   // ===========================================================================
   // ROB and its interfaces

@@ -32,14 +32,13 @@ module dsc_formal_sched
   // Reset and bank number
   // ===========================================================================
 
-  logic start_q = 1'b1;
+  logic start_q;
 
-  always_ff @(posedge clk) begin
-    start_q <= 1'b0;
-  end
-
-  m_reset_start :
-  assume property (@(posedge clk) !start_q || !rst_n);
+  dsc_formal_start u_start (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .start(start_q)
+  );
 
   m_bank_constant :
   assume property (@(posedge clk) start_q || bank == $past(bank));

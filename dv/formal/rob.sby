@@ -10,7 +10,7 @@ smtbmc yices
 
 [script]
 plugin -i slang
-read_slang -DDSC_SMALL -DFORMAL --top dsc_formal_rob dsc_pkg.sv dsc_rob_if.sv dsc_release_if.sv dsc_flush_if.sv dsc_walk_if.sv dsc_commit_if.sv dsc_resolve_if.sv dsc_poison_if.sv dsc_event_if.sv dsc_rob_entry.sv dsc_rob_flush.sv dsc_rob_rows.sv dsc_rob_held.sv dsc_rob_commit.sv dsc_rob_exc.sv dsc_rob_map.sv dsc_rob_walk.sv dsc_rob.sv dsc_rob_formal_chk.sv dsc_formal_rob.sv
+read_slang -DDSC_SMALL -DFORMAL --top dsc_formal_rob dsc_pkg.sv dsc_rob_if.sv dsc_release_if.sv dsc_flush_if.sv dsc_walk_if.sv dsc_commit_if.sv dsc_resolve_if.sv dsc_poison_if.sv dsc_event_if.sv dsc_rob_entry.sv dsc_rob_flush.sv dsc_rob_rows.sv dsc_rob_held.sv dsc_rob_commit.sv dsc_rob_exc.sv dsc_rob_map.sv dsc_rob_walk.sv dsc_rob.sv dsc_rob_formal_chk.sv dsc_formal_start.sv dsc_formal_rob.sv
 prep -top dsc_formal_rob
 
 [files]
@@ -33,4 +33,5 @@ rtl/rob/dsc_rob_map.sv
 rtl/rob/dsc_rob_walk.sv
 rtl/rob/dsc_rob.sv
 rtl/rob/dsc_rob_formal_chk.sv
+dv/formal/dsc_formal_start.sv
 dv/formal/dsc_formal_rob.sv

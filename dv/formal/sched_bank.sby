@@ -13,7 +13,7 @@ bmc: abc bmc3
 
 [script]
 plugin -i slang
-read_slang -DDSC_SMALL -DFORMAL --top dsc_formal_sched dsc_pkg.sv dsc_clock_gate_formal.sv dsc_sched_port.sv dsc_sched_slot.sv dsc_sched_operand.sv dsc_sched_state.sv dsc_sched_select.sv dsc_sched_bank.sv dsc_sched_formal_chk.sv dsc_formal_sched.sv
+read_slang -DDSC_SMALL -DFORMAL --top dsc_formal_sched dsc_pkg.sv dsc_clock_gate_formal.sv dsc_sched_port.sv dsc_sched_slot.sv dsc_sched_operand.sv dsc_sched_state.sv dsc_sched_select.sv dsc_sched_bank.sv dsc_sched_formal_chk.sv dsc_formal_start.sv dsc_formal_sched.sv
 prep -top dsc_formal_sched
 
 [files]
@@ -26,4 +26,5 @@ rtl/sched/dsc_sched_state.sv
 rtl/sched/dsc_sched_select.sv
 rtl/sched/dsc_sched_bank.sv
 rtl/sched/dsc_sched_formal_chk.sv
+dv/formal/dsc_formal_start.sv
 dv/formal/dsc_formal_sched.sv
