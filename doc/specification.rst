@@ -1183,7 +1183,7 @@ holds no entry and takes no write. Each flop that can change in that state is
 rewritten by the next entry write before it is read, so the bank behaves the
 same.
 
-The ROB part of invariant 2 is proved on ``dsc_rob`` with 4 rows of 4 entries.
+The ROB part of invariant 2 is checked on ``dsc_rob`` with 4 rows of 4 entries.
 Completions, poison masks and dispatch are free within the rules of the
 Dschubba-SMT Interface Specification, and the resolution and walk lanes are
 held idle, so every flush in this proof is a full one. The proof assumes the
@@ -1200,11 +1200,12 @@ The proof checks that every commit lane names a held uop of the committing
 thread, that no held uop of that thread is older unless a lower lane commits
 it, that the lanes are in age order, and that no uop commits in the cycle of a
 partial flush that cuts it. A uop that a flush squashes is no longer held, so
-it can never commit. The proof is bounded at a depth of 8 cycles. A uop written
-in cycle d completes in d+1 at the earliest, is picked in d+2 and shows on the
-commit port in d+3, which returns its row to the pool. A second bundle can take
-that row in d+4 and commit from it in d+7, so the depth covers the reuse of a
-row by a later uop.
+it can never commit. The proof is bounded at a depth of 9 cycles, which is
+meant to take a row through one reuse. After the reset in cycle 0 a bundle
+written in cycle 1 can complete, commit and return its row, and a second
+bundle can take that row and commit from it by cycle 8. That this is the
+shortest such trace is not yet shown, because the proof does not finish
+(Dschubba-SMT Verification Plan, section 9).
 
 ==========
 12 Targets

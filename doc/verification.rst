@@ -533,20 +533,20 @@ Part          Size                                    Bound       Time (s)
 ============  ======================================  ==========  =========
 sched bank    One bank of 4 entries, its 3 ports,     induction   114
               4 poison bits
-rob           dsc_rob with 4 rows of 4 entries,       depth 8     failed
+rob           dsc_rob with 4 rows of 4 entries,       depth 9     failed
               resolution and walk lanes idle
 ============  ======================================  ==========  =========
 
-The ROB proof does not finish. On the shared machine its fifth step took 5
-minutes and its sixth had not ended when the run was stopped after 15 minutes,
-so ``make formal`` fails on it at its 600 s limit, as the known issues record.
+The ROB proof does not finish. With Bitwuzla its first six steps took 17 s
+on the shared machine, and its seventh had not ended after 5 minutes (with
+Yices the sixth step alone took 5 minutes). ``make formal`` therefore fails
+on it at its 600 s limit, as the known issues record.
 The bank proof and its three planted bugs together took 3.5 minutes.
 
 Each part has a deliberate test bug in ``dv/formal/planted_sched.tsv``. The
 bugs are applied to a copy under ``build/formal/planted/``, never to the
-design, and ``make formal`` fails unless the bank proof fails on each of its
-copies with a failed assertion. The ROB's bug joins ``make formal`` once its
-proof passes. The bugs are listed in the following table.
+design, and ``make formal`` fails unless the proof fails on each copy with a
+failed assertion. The bugs are listed in the following table.
 
 ==================  ===================================  ====================
 Bug                 Fault                                Caught by
@@ -555,8 +555,8 @@ sched-issue-once    A selected entry stays a candidate   a_issue_once
 sched-reissue       Younger entries count as ahead in    a_reissue_budget
                     select
 sched-free-once     An empty entry counts as leaving     a_count_held
-rob-commit-order    A commit group runs on past an       not run while the
-                    uncompleted uop                      proof fails
+rob-commit-order    A commit group runs on past an       a_commit_oldest, in
+                    uncompleted uop                      step 6
 ==================  ===================================  ====================
 
 The checkers run under the simulator in ``tb_dsc_sched``, ``tb_sched``,

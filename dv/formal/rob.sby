@@ -3,10 +3,10 @@ bmc
 
 [options]
 mode bmc
-depth 8
+depth 9
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 plugin -i slang
