@@ -538,10 +538,10 @@ rob           dsc_rob with 4 rows of 4 entries,       depth 9     failed
 ============  ======================================  ==========  =========
 
 The ROB proof does not finish. With Bitwuzla its first six steps took 17 s
-on the shared machine, and its seventh had not ended after 5 minutes (with
+on the shared machine, and its seventh had not ended after 12 minutes (with
 Yices the sixth step alone took 5 minutes). ``make formal`` therefore fails
-on it at its 600 s limit, as the known issues record.
-The bank proof and its three planted bugs together took 3.5 minutes.
+on it at its 600 s limit, as the known issues record. The bank proof and its
+three planted bugs together took 3.5 minutes.
 
 Each part has a deliberate test bug in ``dv/formal/planted_sched.tsv``. The
 bugs are applied to a copy under ``build/formal/planted/``, never to the
