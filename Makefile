@@ -56,10 +56,10 @@ PKG_FILES := $(filter $(RTL_DIR)/pkg/%,$(RTL_FILES))
 IF_FILES := $(filter $(RTL_DIR)/if/%,$(RTL_FILES))
 MODULES := $(call module_names,$(RTL_FILES))
 
-# Checkers and cover modules of the modules that this build holds
+# Checkers, proof checkers and cover modules of the modules that this build holds
 CHK_ALL := $(call flist_sources,$(CHK_FLIST))
-CHK_FILES := $(foreach file,$(CHK_ALL),\
-  $(if $(filter $(patsubst %_cover,%,$(patsubst %_chk,%,$(basename $(notdir $(file))))),$(MODULES)),$(file)))
+chk_module = $(patsubst %_cover,%,$(patsubst %_chk,%,$(patsubst %_formal_chk,%,$(basename $(notdir $(1))))))
+CHK_FILES := $(foreach file,$(CHK_ALL),$(if $(filter $(call chk_module,$(file)),$(MODULES)),$(file)))
 
 LINT_TOPS := dsc_top
 ELAB_TOPS := dsc_top
@@ -212,32 +212,20 @@ $(TEST_DIR)/%.result: FORCE
 
 # =============================================================================
 # Coverage
-# =============================================================================
-
-# The report merges the data of the last instrumented make test of each
-# build, and runs those tests first where a build has none
-COVERAGE_REPORT := $(BUILD)/coverage/report
-COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
-COVERAGE_PLAN := doc/verification.rst
-
-coverage: $(foreach variant,$(VARIANTS),$(BUILD)/coverage/$(variant)/tests.done)
-	@scripts/coverage_report.py --out $(COVERAGE_REPORT) --exclusions $(COVERAGE_EXCLUSIONS) \
-	  --plan $(COVERAGE_PLAN) --known $(KNOWN_ISSUES) \
-	  $(foreach variant,$(VARIANTS),--data $(variant)=$(BUILD)/coverage/$(variant))
-
-$(BUILD)/coverage/%/tests.done:
-	-$(MAKE) --no-print-directory test VARIANT=$* COVERAGE=1
-	@test -f $@ || { echo "FAIL  coverage: the $* tests left no coverage data"; exit 1; }
-
-# =============================================================================
-# Models and mutants
-# =============================================================================
+# ======================================================================# =============================================================================
 
 ifneq ($(wildcard dv/model/model.mk),)
   include dv/model/model.mk
 else
 model:
 	@echo "dv/model/model.mk is missing, so no model can run"; exit 1
+endif
+
+ifneq ($(wildcard dv/formal/formal.mk),)
+  include dv/formal/formal.mk
+else
+formal:
+	@echo "dv/formal/formal.mk is missing, so no proof can run"; exit 1
 endif
 
 mutants: FORCE

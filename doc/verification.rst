@@ -847,3 +847,57 @@ and the two cap points below occupancy are reached by unit testbenches alone
 (dsc_replay, dsc_ckpt and dsc_tsel), because the harness never presents these
 meetings at the ports.
 
+
+=================
+9 Formal Proofs
+=================
+
+``make formal`` runs the proofs with SymbiYosys at the reduced configuration
+of the specification, section 11.1. Each proof prints ``PASS`` with
+``induction`` for an unbounded proof or the depth of a bounded one, and any
+other outcome fails the target. The proof tops and their job files are kept in
+``dv/formal/``. The properties are written once as concurrent assertions in
+the checkers ``dsc_sched_formal_chk`` (bound to ``dsc_sched_bank``) and
+``dsc_rob_formal_chk`` (bound to ``dsc_rob``). Under
+``FORMAL`` each implication is written out as the single Boolean expression
+that the proof reads, and the bank's dispatch rules become assumptions. In the
+unit testbenches those rules are checked as assertions. The ROB's port rules
+are assumptions of its proof top alone.
+
+The proof parts are given in the following table. The run times were measured
+by ``make formal`` on the shared machine with other proofs running.
+
+============  ======================================  ==========  =========
+Part          Size                                    Bound       Time (s)
+============  ======================================  ==========  =========
+sched bank    One bank of 4 entries, its 3 ports,     induction   114
+              4 poison bits
+rob           dsc_rob with 4 rows of 4 entries,       depth 9     failed
+              resolution and walk lanes idle
+============  ======================================  ==========  =========
+
+The ROB proof does not finish. With Bitwuzla its first six steps took 17 s
+on the shared machine, and its seventh had not ended after 12 minutes (with
+Yices the sixth step alone took 5 minutes). ``make formal`` therefore fails
+on it at its 600 s limit, as the known issues record. The bank proof and its
+three planted bugs together took 3.5 minutes.
+
+Each part has a deliberate test bug in ``dv/formal/planted_sched.tsv``. The
+bugs are applied to a copy under ``build/formal/planted/``, never to the
+design, and ``make formal`` fails unless the proof fails on each copy with a
+failed assertion. The bugs are listed in the following table.
+
+==================  ===================================  ====================
+Bug                 Fault                                Caught by
+==================  ===================================  ====================
+sched-issue-once    A selected entry stays a candidate   a_issue_once
+sched-reissue       Younger entries count as ahead in    a_reissue_budget
+                    select
+sched-free-once     An empty entry counts as leaving     a_count_held
+rob-commit-order    A commit group runs on past an       a_commit_oldest, in
+                    uncompleted uop                      step 6
+==================  ===================================  ====================
+
+The checkers run under the simulator in ``tb_dsc_sched``, ``tb_sched``,
+``tb_dsc_rob`` and ``tb_rob`` (``make sva``) as well as under Verilator in the
+unit tests of the same names.

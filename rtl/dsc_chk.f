@@ -3,6 +3,7 @@
 // =============================================================================
 
 rob/dsc_rob_chk.sv
+rob/dsc_rob_formal_chk.sv
 pm/dsc_pm_chk.sv
 rename/dsc_free_chk.sv
 rename/dsc_rat_chk.sv
@@ -10,6 +11,7 @@ rename/dsc_ckpt_chk.sv
 sched/dsc_disp_chk.sv
 sched/dsc_sched_bank_chk.sv
 sched/dsc_sched_chk.sv
+sched/dsc_sched_formal_chk.sv
 sched/dsc_replay_chk.sv
 sched/dsc_backend_chk.sv
 fe/dsc_tc_chk.sv
