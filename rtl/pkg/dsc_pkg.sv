@@ -12,14 +12,35 @@ package dsc_pkg;
   localparam int PcWidth         = 39;
   localparam int XlenWidth       = 64;
 
+  // ===========================================================================
+  // Reduced registers and checkpoints for proofs
+  // ===========================================================================
+
+  // x1, x2 and f0 are renamed, over 8 tags of each class
+`ifdef DSC_SMALL
+  localparam int NumIntArchRegs  = 2;
+  localparam int NumFpArchRegs   = 1;
+  localparam int ArchIndexWidth  = 2;
+  localparam int NumIntPregs     = 8;
+  localparam int NumFpPregs      = 8;
+  localparam int PregIndexWidth  = 3;
+  localparam int CkptsPerThread  = 2;
+  localparam int CkptIdWidth     = 1;
+`endif
+
+`ifndef DSC_SMALL
   // Architectural registers: x1..x31 and f0..f31 are renamed
-  localparam int NumArchRegs     = 63;
+  localparam int NumIntArchRegs  = 31;
+  localparam int NumFpArchRegs   = 32;
   localparam int ArchIndexWidth  = 6;
 
   // Physical registers, each thread owns half of each class
   localparam int NumIntPregs     = 256;
   localparam int NumFpPregs      = 192;
   localparam int PregIndexWidth  = 8;
+`endif
+
+  localparam int NumArchRegs     = NumIntArchRegs + NumFpArchRegs;
   localparam int IntPregsPerThr  = NumIntPregs / NumThreads;
   localparam int FpPregsPerThr   = NumFpPregs / NumThreads;
   localparam int NumTags         = NumIntPregs + NumFpPregs;
@@ -53,9 +74,11 @@ package dsc_pkg;
   localparam int RatReadPorts    = 12;
   localparam int RatWritePorts   = 6;
 
+`ifndef DSC_SMALL
   // Checkpoints
   localparam int CkptsPerThread  = 16;
   localparam int CkptIdWidth     = 4;
+`endif
 
   // Reorder buffer
   localparam int RobRows         = 56;
@@ -589,7 +612,8 @@ package dsc_pkg;
 
   // Map index: x1..x31 at 0..30, f0..f31 at 31..62
   function automatic logic [ArchIndexWidth-1:0] map_index(areg_t areg);
-    return areg.fp ? ArchIndexWidth'(31 + areg.num) : ArchIndexWidth'(areg.num - 1);
+    return areg.fp ? ArchIndexWidth'(NumIntArchRegs + int'(areg.num))
+                   : ArchIndexWidth'(int'(areg.num) - 1);
   endfunction
 
   // x0 never allocates and reads as zero

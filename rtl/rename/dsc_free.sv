@@ -14,8 +14,8 @@ module dsc_free
           dsc_avail_if.free   avail
 );
 
-  localparam int IntMappedAtReset = NumArchRegs - 32;
-  localparam int FpMappedAtReset = 32;
+  localparam int IntMappedAtReset = NumIntArchRegs;
+  localparam int FpMappedAtReset = NumFpArchRegs;
   localparam int IntPtrWidth = $clog2(IntPregsPerThr);
   localparam int FpPtrWidth = $clog2(FpPregsPerThr);
 

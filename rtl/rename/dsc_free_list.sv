@@ -6,7 +6,7 @@ module dsc_free_list
   import dsc_pkg::*;
 #(
     parameter int   DEPTH      = IntPregsPerThr,
-    parameter int   RESET_FREE = IntPregsPerThr - 31,
+    parameter int   RESET_FREE = IntPregsPerThr - NumIntArchRegs,
     parameter int   TAG_BASE   = 0,
     parameter logic FP         = 1'b0
 ) (

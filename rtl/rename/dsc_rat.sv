@@ -317,8 +317,11 @@ module dsc_rat
 
     for (genvar r = 0; r < NumArchRegs; r++) begin : g_entry
       localparam ptag_t IntResetTag = '{fp: 1'b0, idx: preg_idx_t'(t * IntPregsPerThr + r)};
-      localparam ptag_t FpResetTag = '{fp: 1'b1, idx: preg_idx_t'(t * FpPregsPerThr + r - 31)};
-      localparam ptag_t ResetTag = (r < 31) ? IntResetTag : FpResetTag;
+      localparam ptag_t FpResetTag = '{
+          fp: 1'b1,
+          idx: preg_idx_t'(t * FpPregsPerThr + r - NumIntArchRegs)
+      };
+      localparam ptag_t ResetTag = (r < NumIntArchRegs) ? IntResetTag : FpResetTag;
 
       logic  walk_hit;
       ptag_t walk_tag;

@@ -30,10 +30,10 @@ module dsc_rob_map
   function automatic map_t reset_map(int t);
     map_t map;
     for (int i = 0; i < NumArchRegs; i++) begin
-      if (i < 31) begin
+      if (i < NumIntArchRegs) begin
         map[i] = '{fp: 1'b0, idx: preg_idx_t'(t * IntPregsPerThr + i)};
       end else begin
-        map[i] = '{fp: 1'b1, idx: preg_idx_t'(t * FpPregsPerThr + i - 31)};
+        map[i] = '{fp: 1'b1, idx: preg_idx_t'(t * FpPregsPerThr + i - NumIntArchRegs)};
       end
     end
     return map;
