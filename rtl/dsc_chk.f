@@ -7,6 +7,9 @@ pm/dsc_pm_chk.sv
 rename/dsc_free_chk.sv
 rename/dsc_rat_chk.sv
 rename/dsc_ckpt_chk.sv
+rename/dsc_rat_formal_chk.sv
+rename/dsc_free_formal_chk.sv
+rename/dsc_ckpt_formal_chk.sv
 sched/dsc_disp_chk.sv
 sched/dsc_sched_bank_chk.sv
 sched/dsc_sched_chk.sv
