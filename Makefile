@@ -52,12 +52,12 @@ MODULES := $(call module_names,$(RTL_FILES))
 # Checkers of the modules that this build holds
 CHK_ALL := $(call flist_sources,$(CHK_FLIST))
 CHK_FILES := $(foreach file,$(CHK_ALL),\
-  $(if $(filter $(patsubst %_chk,%,$(basename $(notdir $(file)))),$(MODULES)),$(file)))
+  $(if $(filter $(patsubst %_formal,%,$(patsubst %_chk,%,$(basename $(notdir $(file))))),$(MODULES)),$(file)))
 
 LINT_TOPS := dsc_top
 ELAB_TOPS := dsc_top
 
-.PHONY: all lint elab test model mutants synth pnr clean FORCE
+.PHONY: all lint elab test model mutants formal synth pnr clean FORCE
 FORCE:
 
 all: lint elab test
@@ -215,6 +215,29 @@ endif
 
 mutants: FORCE
 	@dv/mutants/run.sh dv/mutants/table.tsv $(BUILD)/mutants $(VARIANT) $(MUTANT_TIMEOUT)
+
+# =============================================================================
+# Formal proofs
+# =============================================================================
+
+# Each dv/formal/*.mk adds its proofs to FORMAL_PROOFS; proof NAME runs
+# dv/formal/NAME.sby. Planted bugs are run by formal-planted, never by formal.
+FORMAL_DIR := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 900
+export FORMAL_JOBS ?= 2
+FORMAL_PROOFS :=
+
+include $(sort $(wildcard dv/formal/*.mk))
+
+formal: FORCE
+	@if [ -z "$(strip $(FORMAL_PROOFS))" ]; then echo "no formal proofs found"; exit 1; fi
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-planted: FORCE
+	@dv/formal/run_planted.sh dv/formal/planted.tsv $(FORMAL_DIR)/planted $(FORMAL_TIMEOUT)
+
+formal-%: FORCE
+	@dv/formal/run_proof.sh dv/formal/$*.sby $(FORMAL_DIR) $(FORMAL_TIMEOUT)
 
 # =============================================================================
 # Housekeeping

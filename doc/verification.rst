@@ -508,3 +508,110 @@ each of its four seeds runs for 72 to 87 CPU seconds. The seeds now run side
 by side, so the run takes one seed's time rather than four (481 s against
 1,020 s one after the other, both on the shared machine). The build is
 unchanged, and it would shrink only with one call site for the cycle task.
+
+=================
+9 Formal Proofs
+=================
+
+The rename invariants of the Dschubba-SMT Specification, section 11, are proved
+by SymbiYosys on the real dsc_rat, dsc_free and dsc_ckpt, inside dsc_rename,
+and on the ROB's architectural maps and release (dsc_rob_map). The units are
+elaborated with ``DSC_SMALL``, which sets the reduced sizes in the following
+table. Every other constant keeps its full value.
+
+===================  ==========  ======================================
+Constant             Reduced     Full
+===================  ==========  ======================================
+NumIntPregs          8           256
+NumFpPregs           8           192
+PregIndexWidth       3           8
+NumIntArchRegs       2 (x1, x2)  31
+NumFpArchRegs        1 (f0)      32
+ArchIndexWidth       2           6
+CkptsPerThread       2           16
+CkptIdWidth          1           4
+===================  ==========  ======================================
+
+Each property is written once in a checker bound to its unit
+(``dsc_rat_formal_chk``, ``dsc_free_formal_chk`` and ``dsc_ckpt_formal_chk``).
+In simulation it is a concurrent assertion, which runs in the dsc_rat,
+dsc_free and dsc_ckpt unit testbenches and in every build that holds the unit.
+With ``DSC_FORMAL`` defined the checker gives the proof the same property as a
+clocked immediate assertion, with the previous cycle's values held in its own
+registers. The partition of proof 1 spans the rename block and the ROB, so it
+is an assertion of the proof wrapper (``dv/formal/dsc_rename_fv.sv``), and in
+simulation the harness's reference model checks the same partition.
+
+9.1 Proofs
+----------
+
+``make formal`` runs every proof listed by the fragments ``dv/formal/*.mk``,
+two at a time, prints each verdict with ``induction`` or its depth, and fails
+on anything but a pass, including a time-out (``FORMAL_TIMEOUT``, 900 s) or an
+undecided proof. The proofs are given in the following table.
+
+================  ======================================================  ===========  ============
+Proof             Property                                                Engine       Result
+================  ======================================================  ===========  ============
+rename_isolation  A thread's speculative map, checkpoints and free-list   smtbmc       induction
+                  share keep their values in every cycle in which that    yices,
+                  thread has no bundle, resolution, flush or walk, and    depth 4
+                  this cycle's and the last; restore and walk outputs of
+                  a thread appear only then
+rename_serial     At repair cycle 1 the restored map and heads equal the  smtbmc       bounded
+                  checkpoint's map and heads with the line renamed one    bitwuzla
+                  uop at a time up to the exit
+rename_partition  Every tag of each share is held exactly once, between   smtbmc       bounded
+                  the commit head and the tail of its free list or in     bitwuzla
+                  the architectural map, and no speculative mapping
+                  names a free tag
+================  ======================================================  ===========  ============
+
+9.2 Neighborhood
+----------------
+
+The neighborhood is left free but for the port rules, which the wrapper states
+as assumptions. In rename_isolation every input of dsc_rename is free. In the
+other two proofs only thread 0 carries traffic, because rename_isolation shows
+that the threads do not reach each other's state. Their rules are these:
+
+* a bundle holds one or two lanes, its pop counts match its destinations, and
+  every register is one of x0, x1, x2 or f0,
+* a trace line of one to three slots is chosen when it starts, its last-writer
+  bits are computed by the wrapper from the whole line, and it is delivered in
+  order until it ends or a repair or flush of the thread cuts it,
+* a decode group ends at its only control transfer,
+* a resolution names a branch that has left R3, is still in flight and is
+  unresolved, with the age and checkpoint reference it left R3 with,
+* a mispredict is followed by a partial flush in the next cycle, and every
+  other flush squashes the whole thread.
+
+rename_serial has no commits and no walks, and every resolution names a branch
+that holds a checkpoint. In rename_partition the ROB itself is not included,
+because even at four rows it would hold the proof far beyond its budget. Its
+order, commit, resolution and walk ports are driven by a four-entry buffer in
+the wrapper instead, under these rules: uops enter it as they leave R3, commit
+takes at most two of the oldest a cycle and never an unresolved branch, commit
+stops while the thread waits for or runs a walk, and a walk reads the entries
+from the oldest up to the branch, one or two a cycle, naming the checkpoints of
+the unresolved branches it reads. The architectural maps, the released tags and
+the commit heads come from the real dsc_rob_map.
+
+9.3 Planted Bugs
+----------------
+
+Each proof is shown to fail on a deliberate test bug of its own, listed in
+``dv/formal/planted.tsv``. ``make formal-planted`` applies each bug to a copy
+of the sources under ``build/formal/planted/`` and passes only when every
+proof ends in a counterexample. The bugs are given in the following table.
+
+==  ================  ============  ================================================
+Id  Proof             Unit          Bug
+==  ================  ============  ================================================
+1   rename_isolation  dsc_free      A release of one thread is pushed onto the free
+                                    lists of both
+2   rename_serial     dsc_ckpt      Repair advances the heads over every recorded
+                                    slot, not only those up to the exit
+3   rename_partition  dsc_free      A full flush sets the allocation head to the
+                                    commit head before this cycle's commits
+==  ================  ============  ================================================
