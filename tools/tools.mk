@@ -83,3 +83,6 @@ pnr: FORCE
 	@tools/pnr_check.sh $(PNR_WORK) $(PNR_TOP)_$(VARIANT) \
 	  || { echo "FAIL  pnr $(VARIANT) $(PNR_TOP): sign-off checks"; exit 1; }
 	@echo "PASS  pnr $(VARIANT) $(PNR_TOP)  ($(PNR_DIR))"
+
+# Rename proof checkers in the simulator
+include tools/formal_sim.mk
