@@ -7,6 +7,7 @@ pm/dsc_pm_chk.sv
 rename/dsc_free_chk.sv
 rename/dsc_rat_chk.sv
 rename/dsc_ckpt_chk.sv
+rename/dsc_rename_formal_chk.sv
 rename/dsc_rat_formal_chk.sv
 rename/dsc_free_formal_chk.sv
 rename/dsc_ckpt_formal_chk.sv

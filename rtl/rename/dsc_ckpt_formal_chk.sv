@@ -154,26 +154,20 @@ module dsc_ckpt_formal_chk
   // Properties
   // ===========================================================================
 
+  dsc_rename_formal_chk #(
+      .StateBits(EntryBits)
+  ) u_entries (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .quiet(quiet),
+      .state(entry_state)
+  );
+
 `ifdef DSC_FORMAL
-  logic rst_n_q;
-  logic [NumThreads-1:0][EntryBits-1:0] entry_state_q;
-
-  always_ff @(posedge clk) begin
-    rst_n_q       <= rst_n;
-    entry_state_q <= entry_state;
-  end
-
-  logic [NumThreads-1:0] quiet_q;
-
-  always_ff @(posedge clk) begin
-    quiet_q <= quiet & {NumThreads{rst_n}};
-  end
-
   for (genvar t = 0; t < NumThreads; t++) begin : g_formal
 `ifdef DSC_PROOF_ISOLATION
     always_comb begin
-      if (rst_n && rst_n_q) begin
-        assert (!quiet_q[t] || entry_state[t] == entry_state_q[t]);
+      if (rst_n) begin
         assert (!(touched[t] && quiet[t]));
       end
     end
@@ -194,10 +188,7 @@ module dsc_ckpt_formal_chk
   default disable iff (!rst_n);
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_thread
-    // Isolation of the other thread
-    a_entries_own_thread :
-    assert property (quiet[t] |=> $stable(entry_state[t]));
-
+    // Restore and walk outputs of a thread follow its own traffic
     a_touch_own_thread :
     assert property (touched[t] |-> !quiet[t]);
 

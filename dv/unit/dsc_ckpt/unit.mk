@@ -12,7 +12,8 @@ dsc_ckpt_SOURCES := rtl/pkg/dsc_pkg.sv dv/unit/dsc_tb_pkg.sv \
                     rtl/if/dsc_flush_if.sv rtl/if/dsc_head_if.sv rtl/if/dsc_resolve_if.sv \
                     rtl/if/dsc_walk_if.sv \
                     rtl/rename/dsc_ckpt.sv \
-                    rtl/rename/dsc_ckpt_chk.sv rtl/rename/dsc_ckpt_formal_chk.sv \
+                    rtl/rename/dsc_ckpt_chk.sv rtl/rename/dsc_rename_formal_chk.sv \
+                    rtl/rename/dsc_ckpt_formal_chk.sv \
                     dv/unit/dsc_ckpt/tb_dsc_ckpt.sv
 
 ifeq ($(COVERAGE),1)

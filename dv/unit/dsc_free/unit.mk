@@ -11,7 +11,8 @@ dsc_free_SOURCES := rtl/pkg/dsc_pkg.sv dv/unit/dsc_tb_pkg.sv \
                     rtl/if/dsc_alloc_if.sv rtl/if/dsc_avail_if.sv rtl/if/dsc_flush_if.sv \
                     rtl/if/dsc_head_if.sv rtl/if/dsc_release_if.sv \
                     rtl/rename/dsc_free_list.sv rtl/rename/dsc_free.sv \
-                    rtl/rename/dsc_free_chk.sv rtl/rename/dsc_free_formal_chk.sv \
+                    rtl/rename/dsc_free_chk.sv rtl/rename/dsc_rename_formal_chk.sv \
+                    rtl/rename/dsc_free_formal_chk.sv \
                     dv/unit/dsc_free/tb_dsc_free.sv
 
 ifeq ($(COVERAGE),1)

@@ -15,8 +15,8 @@ dsc_rat_SOURCES := rtl/pkg/dsc_pkg.sv dv/unit/dsc_tb_pkg.sv \
                    rtl/rename/dsc_free_list.sv rtl/rename/dsc_free.sv rtl/rename/dsc_rat.sv \
                    rtl/rename/dsc_ckpt.sv rtl/rename/dsc_rename.sv \
                    rtl/rename/dsc_free_chk.sv rtl/rename/dsc_rat_chk.sv rtl/rename/dsc_ckpt_chk.sv \
-                   rtl/rename/dsc_free_formal_chk.sv rtl/rename/dsc_rat_formal_chk.sv \
-                   rtl/rename/dsc_ckpt_formal_chk.sv \
+                   rtl/rename/dsc_rename_formal_chk.sv rtl/rename/dsc_free_formal_chk.sv \
+                   rtl/rename/dsc_rat_formal_chk.sv rtl/rename/dsc_ckpt_formal_chk.sv \
                    dv/unit/dsc_rat/tb_dsc_rat.sv
 
 ifeq ($(COVERAGE),1)
