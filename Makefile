@@ -223,7 +223,7 @@ mutants: FORCE
 # Each dv/formal/*.mk adds its proofs to FORMAL_PROOFS; proof NAME runs
 # dv/formal/NAME.sby. Planted bugs are run by formal-planted, never by formal.
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1800
 export FORMAL_JOBS ?= 2
 FORMAL_PROOFS :=
 

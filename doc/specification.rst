@@ -1137,6 +1137,29 @@ entries.
 Checkpoint restore plus re-application of the last-writer slots is also proved
 equal to serial rename.
 
+The rename proofs run with 4 tags per thread and class, x1, x2 and f0 renamed
+and two checkpoints per thread. Invariant 3 is proved by induction. Invariant 1
+and the equality with serial rename are bounded proofs from reset, with the
+depths in the following table, where cycle 0 is the reset cycle.
+
+=========================  =====  ===================================================
+Proof                      Depth  Longest window within the depth
+=========================  =====  ===================================================
+Restore and serial rename  8      A line of three slots sent one slot a cycle from
+                                  cycle 1 leaves R3 in cycle 5, its last exit
+                                  resolves in cycle 6 and is restored in cycle 7
+Invariant 1                8      A tag allocated in cycle 1 leaves R3 in cycle 3,
+                                  commits in cycle 4 beside a full flush or a
+                                  resolution, and a repair of a branch renamed in
+                                  cycle 1 has restored the map and heads in cycle 6
+=========================  =====  ===================================================
+
+A walk starts only when both checkpoints of the thread are held, so its branch
+renames in cycle 3 at the earliest and resolves in cycle 6. The walk restores
+the map in cycle 7 and writes it from cycle 8, and a depth of 8 checks cycles 0
+to 7. Invariant 1 is therefore not proved through a walk, which is covered in
+simulation only.
+
 ==========
 12 Targets
 ==========

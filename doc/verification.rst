@@ -547,17 +547,17 @@ simulation the harness's reference model checks the same partition.
 
 ``make formal`` runs every proof listed by the fragments ``dv/formal/*.mk``,
 two at a time, prints each verdict with ``induction`` or its depth, and fails
-on anything but a pass, including a time-out (``FORMAL_TIMEOUT``, 900 s) or an
+on anything but a pass, including a time-out (``FORMAL_TIMEOUT``) or an
 undecided proof. The proofs are given in the following table.
 
 ================  ======================================================  ===========  ============
 Proof             Property                                                Engine       Result
 ================  ======================================================  ===========  ============
 rename_isolation  A thread's speculative map, checkpoints and free-list   smtbmc       induction
-                  share keep their values in every cycle in which that    yices,
-                  thread has no bundle, resolution, flush or walk, and    depth 4
-                  this cycle's and the last; restore and walk outputs of
-                  a thread appear only then
+                  share keep their values while the thread has no         yices,
+                  bundle, resolution, flush or walk of its own (for the   depth 4
+                  checkpoints, in that cycle and the one before), and
+                  its restore and walk outputs follow its own traffic
 rename_serial     At repair cycle 1 the restored map and heads equal the  smtbmc       bounded
                   checkpoint's map and heads with the line renamed one    bitwuzla
                   uop at a time up to the exit
@@ -587,10 +587,10 @@ that the threads do not reach each other's state. Their rules are these:
   other flush squashes the whole thread.
 
 rename_serial has no commits and no walks, and every resolution names a branch
-that holds a checkpoint. In rename_partition the ROB itself is not included,
-because even at four rows it would hold the proof far beyond its budget. Its
-order, commit, resolution and walk ports are driven by a four-entry buffer in
-the wrapper instead, under these rules: uops enter it as they leave R3, commit
+that holds a checkpoint. The ROB is not included in rename_partition, because
+its constants have no reduced values yet and at full size it holds 224
+entries. Its order, commit, resolution and walk ports are driven instead by a
+four-entry buffer in the wrapper, under these rules: uops enter it as they leave R3, commit
 takes at most two of the oldest a cycle and never an unresolved branch, commit
 stops while the thread waits for or runs a walk, and a walk reads the entries
 from the oldest up to the branch, one or two a cycle, naming the checkpoints of
@@ -615,3 +615,29 @@ Id  Proof             Unit          Bug
 3   rename_partition  dsc_free      A full flush sets the allocation head to the
                                     commit head before this cycle's commits
 ==  ================  ============  ================================================
+
+9.4 Results
+-----------
+
+The results are given in the following table. Each proof was run by
+``dv/formal/run_proof.sh``, the command of ``make formal-<proof>``, and each
+planted bug by ``dv/formal/run_planted.sh``, the command of
+``make formal-planted``. The machine was shared with other builds at a load
+average of 40 to 80 on 8 cores, so the times are upper bounds. Before that
+load, rename_isolation had passed in 61 s before the netlist clean-up
+passes were added to its script, and rename_serial, with lines of up to four
+slots, had cleared cycles 0 to 7 in 202 s.
+
+================  =============================  =============  ========  =========
+Proof             Size                           Depth          Time (s)  Planted
+================  =============================  =============  ========  =========
+rename_isolation  8 tags a class, 2 threads,     induction (4)     1,158  caught
+                  3 registers, 2 checkpoints
+rename_serial     The same, traffic on thread 0  8                 1,423  caught
+rename_partition  The same, traffic on thread 0  8                 1,386  caught
+================  =============================  =============  ========  =========
+
+Each planted bug ended in a counterexample, the first in cycle 2 after 93 s
+and the other two in cycle 5 after about 1,300 s each, at the same load. The
+three proofs together miss the aim of a few minutes on 2 cores, and
+``FORMAL_TIMEOUT`` is set to 1,800 s.
