@@ -619,25 +619,23 @@ Id  Proof             Unit          Bug
 9.4 Results
 -----------
 
-The results are given in the following table. Each proof was run by
-``dv/formal/run_proof.sh``, the command of ``make formal-<proof>``, and each
-planted bug by ``dv/formal/run_planted.sh``, the command of
-``make formal-planted``. The machine was shared with other builds at a load
-average of 40 to 80 on 8 cores, so the times are upper bounds. Before that
-load, rename_isolation had passed in 61 s before the netlist clean-up
-passes were added to its script, and rename_serial, with lines of up to four
-slots, had cleared cycles 0 to 7 in 202 s.
+The results are given in the following table. The proofs were run by
+``make formal``, two at a time, which took 335 s in all on a machine shared
+with other builds at a load average of 35 to 55 on 8 cores. The planted bugs
+were run by ``dv/formal/run_planted.sh``, the command of
+``make formal-planted``, at a load average of 40 to 80.
 
 ================  =============================  =============  ========  =========
 Proof             Size                           Depth          Time (s)  Planted
 ================  =============================  =============  ========  =========
-rename_isolation  8 tags a class, 2 threads,     induction (4)     1,158  caught
+rename_isolation  8 tags a class, 2 threads,     induction (4)       199  caught
                   3 registers, 2 checkpoints
-rename_serial     The same, traffic on thread 0  8                 1,423  caught
-rename_partition  The same, traffic on thread 0  8                 1,386  caught
+rename_serial     The same, traffic on thread 0  8                   133  caught
+rename_partition  The same, traffic on thread 0  8                   284  caught
 ================  =============================  =============  ========  =========
 
 Each planted bug ended in a counterexample, the first in cycle 2 after 93 s
-and the other two in cycle 5 after about 1,300 s each, at the same load. The
-three proofs together miss the aim of a few minutes on 2 cores, and
-``FORMAL_TIMEOUT`` is set to 1,800 s.
+and the other two in cycle 5 after about 1,300 s each. On the same machine at
+a load average of 40 to 80 the three proofs took up to 1,423 s each, so
+``FORMAL_TIMEOUT`` is set to 1,800 s. The time on 2 idle cores was not
+measured.
