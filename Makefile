@@ -64,7 +64,7 @@ CHK_FILES := $(foreach file,$(CHK_ALL),$(if $(filter $(call chk_module,$(file)),
 LINT_TOPS := dsc_top
 ELAB_TOPS := dsc_top
 
-.PHONY: all lint elab test coverage model mutants synth pnr clean FORCE
+.PHONY: all lint elab test coverage model formal formal-planted mutants synth pnr clean FORCE
 FORCE:
 
 all: lint elab test
@@ -212,7 +212,26 @@ $(TEST_DIR)/%.result: FORCE
 
 # =============================================================================
 # Coverage
-# ======================================================================# =============================================================================
+# =============================================================================
+
+# The report merges the data of the last instrumented make test of each
+# build, and runs those tests first where a build has none
+COVERAGE_REPORT := $(BUILD)/coverage/report
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+COVERAGE_PLAN := doc/verification.rst
+
+coverage: $(foreach variant,$(VARIANTS),$(BUILD)/coverage/$(variant)/tests.done)
+	@scripts/coverage_report.py --out $(COVERAGE_REPORT) --exclusions $(COVERAGE_EXCLUSIONS) \
+	  --plan $(COVERAGE_PLAN) --known $(KNOWN_ISSUES) \
+	  $(foreach variant,$(VARIANTS),--data $(variant)=$(BUILD)/coverage/$(variant))
+
+$(BUILD)/coverage/%/tests.done:
+	-$(MAKE) --no-print-directory test VARIANT=$* COVERAGE=1
+	@test -f $@ || { echo "FAIL  coverage: the $* tests left no coverage data"; exit 1; }
+
+# =============================================================================
+# Models, proofs and mutants
+# =============================================================================
 
 ifneq ($(wildcard dv/model/model.mk),)
   include dv/model/model.mk
@@ -224,7 +243,7 @@ endif
 ifneq ($(wildcard dv/formal/formal.mk),)
   include dv/formal/formal.mk
 else
-formal:
+formal formal-planted:
 	@echo "dv/formal/formal.mk is missing, so no proof can run"; exit 1
 endif
 

@@ -952,7 +952,7 @@ its ports, because a candidate always has a port whose result cycle is free
 23 entries is selected at most once between two cancels, and an entry written
 later is younger than the uop. The replay throttle's demotion places a thread's
 entries after all others, so its cycles are not counted. With 4 entries per
-bank, the size of the proof in section 11.1, the bound is 3 cycles.
+bank, the size of the proof in section 11.2, the bound is 3 cycles.
 
 dsc_replay counts, per thread, the load outcomes that cancel (miss or conflict)
 over consecutive windows of ``RegReplayWin`` cycles starting after reset. A
@@ -1139,8 +1139,34 @@ entries.
 Checkpoint restore plus re-application of the last-writer slots is also proved
 equal to serial rename.
 
-11.1 Scheduling Proof
-=====================
+11.1 Rename Proofs
+------------------
+
+The rename proofs run with 4 tags per thread and class, x1, x2 and f0 renamed
+and two checkpoints per thread. Invariant 3 is proved by induction. Invariant 1
+and the equality with serial rename are bounded proofs from reset, with the
+depths in the following table, where cycle 0 is the reset cycle.
+
+=========================  =====  ===================================================
+Proof                      Depth  Longest window within the depth
+=========================  =====  ===================================================
+Restore and serial rename  8      A line of three slots sent one slot a cycle from
+                                  cycle 1 leaves R3 in cycle 5, its last exit
+                                  resolves in cycle 6 and is restored in cycle 7
+Invariant 1                8      A tag allocated in cycle 1 leaves R3 in cycle 3,
+                                  commits in cycle 4 beside a full flush or a
+                                  resolution, and a repair of a branch renamed in
+                                  cycle 1 has restored the map and heads in cycle 6
+=========================  =====  ===================================================
+
+A walk starts only when both checkpoints of the thread are held, so its branch
+renames in cycle 3 at the earliest and resolves in cycle 6. The walk restores
+the map in cycle 7 and writes it from cycle 8, and a depth of 8 checks cycles 0
+to 7. Invariant 1 is therefore not proved through a walk, which is covered in
+simulation only.
+
+11.2 Scheduling Proof
+---------------------
 
 The proofs are built with the define ``DSC_SMALL``, which sets the scheduler,
 poison and ROB sizes given in the following table. Every other size is the
@@ -1205,7 +1231,7 @@ meant to take a row through one reuse. After the reset in cycle 0 a bundle
 written in cycle 1 can complete, commit and return its row, and a second
 bundle can take that row and commit from it by cycle 8. That this is the
 shortest such trace is not yet shown, because the proof does not finish
-(Dschubba-SMT Verification Plan, section 9).
+(Dschubba-SMT Verification Plan, section 10.5).
 
 ==========
 12 Targets

@@ -849,11 +849,141 @@ meetings at the ports.
 
 
 =================
-9 Formal Proofs
+10 Formal Proofs
 =================
 
+The rename invariants of the Dschubba-SMT Specification, section 11, are proved
+by SymbiYosys on the real dsc_rat, dsc_free and dsc_ckpt, inside dsc_rename,
+and on the ROB's architectural maps and release (dsc_rob_map). The units are
+elaborated with ``DSC_SMALL``, which sets the reduced sizes in the following
+table. Every other constant keeps its full value.
+
+===================  ==========  ======================================
+Constant             Reduced     Full
+===================  ==========  ======================================
+NumIntPregs          8           256
+NumFpPregs           8           192
+PregIndexWidth       3           8
+NumIntArchRegs       2 (x1, x2)  31
+NumFpArchRegs        1 (f0)      32
+ArchIndexWidth       2           6
+CkptsPerThread       2           16
+CkptIdWidth          1           4
+===================  ==========  ======================================
+
+Each property is written once in a checker bound to its unit
+(``dsc_rat_formal_chk``, ``dsc_free_formal_chk`` and ``dsc_ckpt_formal_chk``).
+In simulation it is a concurrent assertion, which runs in the dsc_rat,
+dsc_free and dsc_ckpt unit testbenches and in every build that holds the unit.
+With ``DSC_FORMAL`` defined the checker gives the proof the same property as a
+clocked immediate assertion, with the previous cycle's values held in its own
+registers. The partition of proof 1 spans the rename block and the ROB, so it
+is an assertion of the proof wrapper (``dv/formal/dsc_rename_fv.sv``), and in
+simulation the harness's reference model checks the same partition.
+
+10.1 Proofs
+----------
+
+``make formal`` runs every proof listed by the fragments ``dv/formal/*.mk``,
+two at a time, prints each verdict with ``induction`` or its depth, and fails
+on anything but a pass, including a time-out (``FORMAL_TIMEOUT``) or an
+undecided proof. The proofs are given in the following table.
+
+================  ======================================================  ===========  ============
+Proof             Property                                                Engine       Result
+================  ======================================================  ===========  ============
+rename_isolation  A thread's speculative map, checkpoints and free-list   smtbmc       induction
+                  share keep their values while the thread has no         yices,
+                  bundle, resolution, flush or walk of its own (for the   depth 4
+                  checkpoints, in that cycle and the one before), and
+                  its restore and walk outputs follow its own traffic
+rename_serial     At repair cycle 1 the restored map and heads equal the  smtbmc       bounded
+                  checkpoint's map and heads with the line renamed one    bitwuzla
+                  uop at a time up to the exit
+rename_partition  Every tag of each share is held exactly once, between   smtbmc       bounded
+                  the commit head and the tail of its free list or in     bitwuzla
+                  the architectural map, and no speculative mapping
+                  names a free tag
+================  ======================================================  ===========  ============
+
+10.2 Neighborhood
+----------------
+
+The neighborhood is left free but for the port rules, which the wrapper states
+as assumptions. In rename_isolation every input of dsc_rename is free. In the
+other two proofs only thread 0 carries traffic, because rename_isolation shows
+that the threads do not reach each other's state. Their rules are these:
+
+* a bundle holds one or two lanes, its pop counts match its destinations, and
+  every register is one of x0, x1, x2 or f0,
+* a trace line of one to three slots is chosen when it starts, its last-writer
+  bits are computed by the wrapper from the whole line, and it is delivered in
+  order until it ends or a repair or flush of the thread cuts it,
+* a decode group ends at its only control transfer,
+* a resolution names a branch that has left R3, is still in flight and is
+  unresolved, with the age and checkpoint reference it left R3 with,
+* a mispredict is followed by a partial flush in the next cycle, and every
+  other flush squashes the whole thread.
+
+rename_serial has no commits and no walks, and every resolution names a branch
+that holds a checkpoint. The ROB is not included in rename_partition, because
+its constants have no reduced values yet and at full size it holds 224
+entries. Its order, commit, resolution and walk ports are driven instead by a
+four-entry buffer in the wrapper, under these rules: uops enter it as they leave R3, commit
+takes at most two of the oldest a cycle and never an unresolved branch, commit
+stops while the thread waits for or runs a walk, and a walk reads the entries
+from the oldest up to the branch, one or two a cycle, naming the checkpoints of
+the unresolved branches it reads. The architectural maps, the released tags and
+the commit heads come from the real dsc_rob_map.
+
+10.3 Planted Bugs
+----------------
+
+Each proof is shown to fail on a deliberate test bug of its own, listed in
+``dv/formal/planted.tsv``. ``make formal-planted`` applies each bug to a copy
+of the sources under ``build/formal/planted/`` and passes only when every
+proof ends in a counterexample. The bugs are given in the following table.
+
+==  ================  ============  ================================================
+Id  Proof             Unit          Bug
+==  ================  ============  ================================================
+1   rename_isolation  dsc_free      A release of one thread is pushed onto the free
+                                    lists of both
+2   rename_serial     dsc_ckpt      Repair advances the heads over every recorded
+                                    slot, not only those up to the exit
+3   rename_partition  dsc_free      A full flush sets the allocation head to the
+                                    commit head before this cycle's commits
+==  ================  ============  ================================================
+
+10.4 Results
+-----------
+
+The results are given in the following table. The proofs were run by
+``make formal``, two at a time, which took 335 s in all on a machine shared
+with other builds at a load average of 35 to 55 on 8 cores. The planted bugs
+were run by ``dv/formal/run_planted.sh``, the command of
+``make formal-planted``, at a load average of 40 to 80.
+
+================  =============================  =============  ========  =========
+Proof             Size                           Depth          Time (s)  Planted
+================  =============================  =============  ========  =========
+rename_isolation  8 tags a class, 2 threads,     induction (4)       199  caught
+                  3 registers, 2 checkpoints
+rename_serial     The same, traffic on thread 0  8                   133  caught
+rename_partition  The same, traffic on thread 0  8                   284  caught
+================  =============================  =============  ========  =========
+
+Each planted bug ended in a counterexample, the first in cycle 2 after 93 s
+and the other two in cycle 5 after about 1,300 s each. On the same machine at
+a load average of 40 to 80 the three proofs took up to 1,423 s each, so
+``FORMAL_TIMEOUT`` is set to 1,800 s. The time on 2 idle cores was not
+measured.
+
+10.5 Scheduler and ROB Proofs
+-----------------------------
+
 ``make formal`` runs the proofs with SymbiYosys at the reduced configuration
-of the specification, section 11.1. Each proof prints ``PASS`` with
+of the specification, section 11.2. Each proof prints ``PASS`` with
 ``induction`` for an unbounded proof or the depth of a bounded one, and any
 other outcome fails the target. The proof tops and their job files are kept in
 ``dv/formal/``. The properties are written once as concurrent assertions in

@@ -89,3 +89,4 @@ pnr: FORCE
 # =============================================================================
 
 include tools/sva.mk
+include tools/formal_sim.mk

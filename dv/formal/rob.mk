@@ -2,7 +2,8 @@
 # rob.mk : reorder buffer proof and its planted bug
 # =============================================================================
 
-FORMAL_RESULTS += $(FORMAL_DIR)/rob.result $(FORMAL_DIR)/rob_planted.result
+FORMAL_RESULTS += $(FORMAL_DIR)/rob.result
+FORMAL_PLANTED += $(FORMAL_DIR)/rob_planted.result
 
 $(FORMAL_DIR)/rob.result: FORCE
 	@mkdir -p $(@D)

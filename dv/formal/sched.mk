@@ -2,7 +2,8 @@
 # sched.mk : scheduler bank proof and its planted bugs
 # =============================================================================
 
-FORMAL_RESULTS += $(FORMAL_DIR)/sched_bank.result $(FORMAL_DIR)/sched_planted.result
+FORMAL_RESULTS += $(FORMAL_DIR)/sched_bank.result
+FORMAL_PLANTED += $(FORMAL_DIR)/sched_planted.result
 
 $(FORMAL_DIR)/sched_bank.result: FORCE
 	@mkdir -p $(@D)

@@ -13,6 +13,8 @@ dsc_free_SOURCES := rtl/pkg/dsc_pkg.sv dv/unit/dsc_tb_pkg.sv \
                     rtl/rename/dsc_free_list.sv rtl/rename/dsc_free.sv \
                     rtl/rename/dsc_free_chk.sv \
                     rtl/rename/dsc_free_cover.sv \
+                    rtl/rename/dsc_rename_formal_chk.sv \
+                    rtl/rename/dsc_free_formal_chk.sv \
                     dv/unit/dsc_free/tb_dsc_free.sv
 
 ifeq ($(COVERAGE),1)
