@@ -1,9 +1,11 @@
 [tasks]
 bmc
+planted
 
 [options]
 mode bmc
-depth 9
+bmc: depth 6
+planted: depth 9
 
 [engines]
 smtbmc bitwuzla
