@@ -1,20 +1,32 @@
 // =============================================================================
-// dsc_resolve_if.sv : accepted branch resolutions, one lane per thread
+// dsc_resolve_if.sv : branch resolutions, one lane per thread
 // =============================================================================
 
 interface dsc_resolve_if;
   import dsc_pkg::*;
 
+  // Accepted lane as registered at the boundary, acting in cycle 1
   logic [NumThreads-1:0]       valid;
   resolve_t [NumThreads-1:0]   res;
 
+  // Filtered lane of cycle 0, for thread-wide front-end actions only
+  logic [NumThreads-1:0]       early_valid;
+  resolve_t [NumThreads-1:0]   early_res;
+
   modport replay(
       output valid,
-      output res
+      output res,
+      output early_valid,
+      output early_res
   );
 
   modport listen(
       input valid,
       input res
+  );
+
+  modport early(
+      input early_valid,
+      input early_res
   );
 endinterface

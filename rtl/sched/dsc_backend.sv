@@ -15,6 +15,7 @@ module dsc_backend
     dsc_flush_if.unit     flush_if,
     dsc_ctrl_if.unit      ctrl_if,
     dsc_resolve_if.replay resolve_if,
+    dsc_poison_if         poison_if,
     dsc_event_if.sched    event_sched_if,
     dsc_event_if.replay   event_replay_if,
 
@@ -51,7 +52,6 @@ module dsc_backend
 
   dsc_sched_if sched_if ();
   dsc_wake_if wake_if ();
-  dsc_poison_if poison_if ();
 
   // ===========================================================================
   // Units

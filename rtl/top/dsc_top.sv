@@ -254,6 +254,7 @@ module dsc_top
       .flush_if               (flush_link),
       .ctrl_if                (ctrl_link),
       .resolve_if             (resolve_link),
+      .poison_if              (poison_link),
       .event_sched_if         (event_link),
       .event_replay_if        (event_link),
       .iss_valid              (iss_valid),
@@ -271,22 +272,6 @@ module dsc_top
       .lsq_load_credit_return (lsq_load_credit_return),
       .lsq_store_credit_return(lsq_store_credit_return)
   );
-
-  // The ROB listens to the masks on the top-level poison port
-  assign poison_link.clear       = poison_clear;
-  assign poison_link.cancel      = poison_cancel;
-  assign poison_link.load_select = '0;
-  assign poison_link.load_thread = '0;
-  assign poison_link.load_age    = '0;
-  assign poison_link.bit_ready   = '0;
-  assign poison_link.bit_id      = '0;
-  assign poison_link.demote      = '0;
-  assign poison_link.load_poison = '0;
-  assign poison_link.miss        = '0;
-  assign poison_link.clear_next  = '0;
-  assign poison_link.cancel_next = '0;
-  assign poison_link.miss_next   = '0;
-  assign poison_link.demote_next = '0;
 
   // ===========================================================================
   // Reorder buffer and commit
