@@ -198,16 +198,45 @@ module dsc_replay
   );
 
   // ===========================================================================
-  // Resolution filter
+  // Resolution filter and capture
   // ===========================================================================
 
-  // A resolution whose poison meets this cycle's cancel comes from a dropped uop
+  // A resolution whose poison meets this cycle's cancel comes from a dropped
+  // uop, and one at or after the age of this cycle's flush of its thread from
+  // a squashed uop
+  logic     [NumThreads-1:0] accept;
+  logic     [NumThreads-1:0] res_valid_q;
+  resolve_t [NumThreads-1:0] res_q;
+
   always_comb begin
     for (int thread = 0; thread < NumThreads; thread++) begin
-      resolve_if.valid[thread] = rst_n && res_valid[thread]
-          && !(|(res[thread].poison & poison_if.cancel));
-      resolve_if.res[thread] = res[thread];
+      accept[thread] = rst_n && res_valid[thread]
+          && !(|(res[thread].poison & poison_if.cancel))
+          && !(flush_if.valid[thread] && (flush_if.all[thread]
+          || !age_younger(flush_if.age[thread], res[thread].age)));
     end
   end
+
+  assign resolve_if.early_valid = accept;
+  assign resolve_if.early_res   = res;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      res_valid_q <= '0;
+    end else begin
+      res_valid_q <= accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int thread = 0; thread < NumThreads; thread++) begin
+      if (accept[thread]) begin
+        res_q[thread] <= res[thread];
+      end
+    end
+  end
+
+  assign resolve_if.valid = res_valid_q & {NumThreads{rst_n}};
+  assign resolve_if.res   = res_q;
 
 endmodule
