@@ -62,11 +62,11 @@ module dsc_rob
   logic         [    RobRows-1:0]                  row_release;
 
   // Flush acting this cycle, partial ones keep the uops up to the branch
-  logic         [ NumThreads-1:0]                  flush_q;
-  logic         [ NumThreads-1:0]                  flush_all_q;
-  age_t         [ NumThreads-1:0]                  flush_age_q;
-  pc_t          [ NumThreads-1:0]                  flush_pc_q;
-  rob_id_t      [ NumThreads-1:0]                  cut_id_q;
+  logic         [ NumThreads-1:0]                  flush_now;
+  logic         [ NumThreads-1:0]                  flush_all_now;
+  age_t         [ NumThreads-1:0]                  flush_age_now;
+  pc_t          [ NumThreads-1:0]                  flush_pc_now;
+  rob_id_t      [ NumThreads-1:0]                  cut_id;
   logic         [ NumThreads-1:0]                  res_take;
   logic         [ NumThreads-1:0]                  partial;
   row_t         [ NumThreads-1:0]                  cut_row;
@@ -96,7 +96,7 @@ module dsc_rob
   logic         [BundleWidth-1:0]                  write_ok;
 
   // A dispatch of a thread in its flush cycle is squashed
-  assign disp_ok = dispatch.valid && !flush_q[dispatch.thread];
+  assign disp_ok = dispatch.valid && !flush_now[dispatch.thread];
 
   always_comb begin
     for (int i = 0; i < BundleWidth; i++) begin
@@ -142,8 +142,8 @@ module dsc_rob
       .res_take       (res_take),
       .res_id         (res_id),
       .res_mispredict (res_mispredict),
-      .flush          (flush_q),
-      .flush_all      (flush_all_q),
+      .flush          (flush_now),
+      .flush_all      (flush_all_now),
       .partial        (partial),
       .cut_row        (cut_row),
       .cut_col        (cut_col),
@@ -216,7 +216,7 @@ module dsc_rob
       .lane_cause (stage_cause),
       .lane_tval  (stage_tval),
       .list_head  (list_head),
-      .flush      (flush_q & flush_all_q),
+      .flush      (flush_now & flush_all_now),
       .cut        (partial),
       .cut_slot   (cut_slot),
       .cut_col    (cut_col),
@@ -247,8 +247,8 @@ module dsc_rob
       .list_count     (list_count),
       .head_col       (head_col),
       .tail_cut       (tail_cut),
-      .flush          (flush_q),
-      .flush_all      (flush_all_q),
+      .flush          (flush_now),
+      .flush_all      (flush_all_now),
       .pause          (walk.pause),
       .trap_cause     (trap_cause),
       .trap_tval      (trap_tval),
@@ -307,8 +307,8 @@ module dsc_rob
       .rows_done      (rows_done),
       .skip           (skip),
       .commit_rows    (commit_rows),
-      .flush          (flush_q),
-      .flush_all      (flush_all_q),
+      .flush          (flush_now),
+      .flush_all      (flush_all_now),
       .cut_row        (cut_row),
       .cut_distance   (cut_distance),
       .flush_rows     (flush_rows),
@@ -343,9 +343,9 @@ module dsc_rob
       .sel_any      (sel_any),
       .sel_thread   (sel_thread),
       .thread_commit(thread_commit),
-      .flush        (flush_q),
-      .flush_all    (flush_all_q),
-      .flush_age    (flush_age_q),
+      .flush        (flush_now),
+      .flush_all    (flush_all_now),
+      .flush_age    (flush_age_now),
       .uops_held    (dispatch.uops_held)
   );
 
@@ -374,11 +374,11 @@ module dsc_rob
       .row_slot      (row_slot),
       .list_head     (list_head),
       .res_take      (res_take),
-      .flush         (flush_q),
-      .flush_all     (flush_all_q),
-      .flush_age     (flush_age_q),
-      .flush_pc      (flush_pc_q),
-      .cut_id        (cut_id_q),
+      .flush         (flush_now),
+      .flush_all     (flush_all_now),
+      .flush_age     (flush_age_now),
+      .flush_pc      (flush_pc_now),
+      .cut_id        (cut_id),
       .partial       (partial),
       .cut_row       (cut_row),
       .cut_col       (cut_col),
@@ -387,15 +387,15 @@ module dsc_rob
   );
 
   // Every thread shows a full flush while the engine is in reset
-  assign flush_valid      = flush_q | {NumThreads{!rst_n}};
-  assign flush_all        = flush_all_q | {NumThreads{!rst_n}};
-  assign flush_age        = rst_n ? flush_age_q : '0;
-  assign flush_pc         = rst_n ? flush_pc_q : '0;
+  assign flush_valid      = flush_now | {NumThreads{!rst_n}};
+  assign flush_all        = flush_all_now | {NumThreads{!rst_n}};
+  assign flush_age        = rst_n ? flush_age_now : '0;
+  assign flush_pc         = rst_n ? flush_pc_now : '0;
 
   assign flush.valid      = flush_valid;
   assign flush.all        = flush_all;
   assign flush.age        = flush_age;
-  assign flush.branch_id  = cut_id_q;
+  assign flush.branch_id  = cut_id;
   assign flush.invalidate = invalidate;
 
   // ===========================================================================
@@ -454,7 +454,7 @@ module dsc_rob
       .entry_unresolved(entry_unresolved),
       .entry_write     (entry_write),
       .entry_ckpt      (entry_ckpt),
-      .flush           (flush_q),
+      .flush           (flush_now),
       .walk            (walk)
   );
 

@@ -50,64 +50,54 @@ module dsc_rob_flush
   // Resolutions
   // ===========================================================================
 
-  // A resolution of a uop squashed by this cycle's flush is ignored. An
-  // accepted mispredict truncates the thread after the branch next cycle, so
-  // its commit later flushes nothing.
+  // The lanes come registered and already filtered against older flushes, so
+  // only a full flush of this cycle can squash one. An accepted mispredict
+  // truncates the thread after the branch, so its commit later flushes nothing.
+  logic [NumThreads-1:0] full_q;
   logic [NumThreads-1:0] cut_take;
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
-      res_take[t] = res_valid[t] &&
-          !(flush[t] && (flush_all[t] || !age_younger(flush_age[t], res_age[t])));
+      res_take[t] = res_valid[t] && !full_q[t];
       cut_take[t] = res_take[t] && res_mispredict[t];
     end
   end
 
   // ===========================================================================
-  // Flush registers
+  // Full flush registers
   // ===========================================================================
 
   // A trap or a serializing commit flushes the whole thread in the cycle it
   // shows on the trap or commit port, and wins over a partial flush of the
   // thread due in that cycle
   logic [NumThreads-1:0] redirect_q;
-  pc_t  [NumThreads-1:0] flush_pc_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      flush      <= '0;
-      flush_all  <= '0;
-      flush_age  <= '0;
+      full_q     <= '0;
       redirect_q <= '0;
-      flush_pc_q <= '0;
     end else begin
-      for (int t = 0; t < NumThreads; t++) begin
-        flush[t]      <= full_take[t] || cut_take[t];
-        flush_all[t]  <= full_take[t];
-        redirect_q[t] <= full_take[t] && full_redirect;
-        if (full_take[t]) begin
-          flush_age[t]  <= '0;
-          flush_pc_q[t] <= '0;
-        end else if (cut_take[t]) begin
-          flush_age[t]  <= res_age[t] + age_t'(1);
-          flush_pc_q[t] <= res_target[t];
-        end
-      end
+      full_q     <= full_take;
+      redirect_q <= full_take & {NumThreads{full_redirect}};
     end
   end
 
-  // A serializing commit refetches from the next PC of the uop, as the
-  // commit stage shows it
+  // ===========================================================================
+  // Flush of this cycle
+  // ===========================================================================
+
+  // A serializing commit refetches from the next PC of the uop, as the commit
+  // stage shows it, and a trap from zero
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
-      flush_pc[t] = redirect_q[t] ? redirect_pc : flush_pc_q[t];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int t = 0; t < NumThreads; t++) begin
-      if (cut_take[t]) begin
-        cut_id[t] <= res_id[t];
+      flush[t]     = full_q[t] || cut_take[t];
+      flush_all[t] = full_q[t];
+      flush_age[t] = full_q[t] ? '0 : res_age[t] + age_t'(1);
+      cut_id[t]    = res_id[t];
+      if (full_q[t]) begin
+        flush_pc[t] = redirect_q[t] ? redirect_pc : '0;
+      end else begin
+        flush_pc[t] = res_target[t];
       end
     end
   end
