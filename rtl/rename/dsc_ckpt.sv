@@ -49,19 +49,17 @@ module dsc_ckpt
   slot_entry_t [NumThreads-1:0][CkptsPerThread-1:0][TraceSlots-1:0] slot_q;
   slot_idx_t [NumThreads-1:0][CkptsPerThread-1:0][TraceExits-1:0] exit_slot_q;
 
-  // Repair cycle 1, per thread
-  logic [NumThreads-1:0] repair_q;
-  ckpt_id_t [NumThreads-1:0] repair_id_q;
-  logic [NumThreads-1:0][1:0] repair_exit_q;
+  // Repair and walk requests of cycle 1, per thread
   logic [NumThreads-1:0] repair_start;
   logic [NumThreads-1:0] hold;
-
-  // Walk requests, threads waiting for the port, and the port
   logic [NumThreads-1:0] walk_request;
-  logic [NumThreads-1:0] walk_restore_q;
+
+  // Threads waiting for the walk port, and the port
   logic [NumThreads-1:0] walk_wait_q;
+  logic [NumThreads-1:0] walk_waiting;
   rob_id_t [NumThreads-1:0] walk_last_q;
   logic [NumThreads-1:0] recovery_kill;
+  logic [NumThreads-1:0] start_kill;
   logic walk_active_q;
   thread_t walk_thread_q;
   thread_t walk_served_q;
@@ -322,11 +320,10 @@ module dsc_ckpt
     assign res_ckpt = resolve.res[t].ckpt;
     assign res_mispredict = resolve.res[t].mispredict;
 
-    // A resolution of a uop that this cycle's flush squashes is ignored, by
-    // the same age rule the reorder buffer applies
-    assign res_squashed = flush.valid[t] && (flush.all[t] || !age_younger(
-        flush.age[t], resolve.res[t].age
-    ));
+    // The registered lane was filtered against older flushes in its own
+    // cycle, so only this cycle's full flush can squash it. The partial flush
+    // of this cycle is the lane's own.
+    assign res_squashed = full_flush;
     assign res_ok = resolve.valid[t] && !res_squashed;
     assign res_held = res_ckpt.valid && used_q[t][res_ckpt.id];
     assign res_here = res_ok && res_held;
@@ -334,46 +331,32 @@ module dsc_ckpt
     assign repair_start[t] = res_here && res_mispredict;
     assign walk_request[t] = res_ok && res_mispredict && !res_held;
     assign recovery_kill[t] = repair_start[t] || walk_request[t] || full_flush;
+    assign start_kill[t] = repair_start[t] || full_flush;
 
     assign walk_owner = walk_active_q && walk_thread_q == thread_t'(t);
-    assign walk.pause[t] = walk_wait_q[t] || walk_owner;
-    // The partial flush squashes R1 to R3 in repair cycle 1, so the hold leaves
-    // that cycle free for thread select to pick the thread's next bundle
-    assign hold[t] = repair_start[t] || walk_request[t] || walk.pause[t];
+    assign walk_waiting[t] = walk_request[t] || walk_wait_q[t];
+    assign walk.pause[t] = walk_waiting[t] || walk_owner;
 
-    always_ff @(posedge clk) begin
-      if (!rst_n || full_flush) begin
-        repair_q[t] <= 1'b0;
-      end else begin
-        repair_q[t] <= repair_start[t];
-      end
-    end
+    // The partial flush squashes R1 to R3 in repair cycle 1, so a repair
+    // needs no hold and thread select can pick the thread's next bundle
+    assign hold[t] = walk.pause[t];
 
     // A newer recovery of the thread replaces a waiting or running walk
     always_ff @(posedge clk) begin
       if (!rst_n || full_flush) begin
-        walk_restore_q[t] <= 1'b0;
-        walk_wait_q[t]    <= 1'b0;
-      end else begin
-        walk_restore_q[t] <= walk_request[t];
-        if (walk_request[t]) begin
-          walk_wait_q[t] <= 1'b1;
-        end else if (repair_start[t] || (walk.start && walk.thread == thread_t'(t))) begin
-          walk_wait_q[t] <= 1'b0;
-        end
+        walk_wait_q[t] <= 1'b0;
+      end else if (walk.start && walk.thread == thread_t'(t)) begin
+        walk_wait_q[t] <= 1'b0;
+      end else if (walk_request[t]) begin
+        walk_wait_q[t] <= 1'b1;
+      end else if (repair_start[t]) begin
+        walk_wait_q[t] <= 1'b0;
       end
     end
 
     always_ff @(posedge clk) begin
       if (walk_request[t]) begin
         walk_last_q[t] <= resolve.res[t].rob_id;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (repair_start[t]) begin
-        repair_id_q[t]   <= res_ckpt.id;
-        repair_exit_q[t] <= res_ckpt.exit;
       end
     end
 
@@ -420,7 +403,7 @@ module dsc_ckpt
         // Repair frees the checkpoints taken after the repaired one. A walk
         // frees at its end every checkpoint that no unresolved branch up to
         // the mispredicted one names, which are those taken after it.
-        release_younger = repair_q[t] && older_q[t][repair_id_q[t]][c];
+        release_younger = repair_start[t] && older_q[t][res_ckpt.id][c];
         release_walked = walk_end && walk_thread_q == thread_t'(t) && !walk_keep[c];
       end
 
@@ -546,7 +529,7 @@ module dsc_ckpt
       end
 
       always_ff @(posedge clk) begin
-        if (!rst_n || full_flush || repair_q[t] || walk_restore_q[t]) begin
+        if (!rst_n || full_flush || repair_start[t] || walk_request[t]) begin
           line_q[t][p] <= '0;
         end else if (ends) begin
           line_q[t][p] <= '0;
@@ -560,7 +543,7 @@ module dsc_ckpt
   end
 
   // ===========================================================================
-  // Repair merge, cycle 1
+  // Repair merge
   // ===========================================================================
 
   // A trace checkpoint's map takes, for each register, the slot at or before
@@ -574,8 +557,8 @@ module dsc_ckpt
     logic [4:0] int_slots;
     logic [4:0] fp_slots;
 
-    assign entry      = repair_id_q[t];
-    assign exit_index = repair_exit_q[t];
+    assign entry      = resolve.res[t].ckpt.id;
+    assign exit_index = resolve.res[t].ckpt.exit;
 
     always_comb begin
       int_slots = '0;
@@ -598,7 +581,7 @@ module dsc_ckpt
     // A walk starts from the architectural map and the commit heads
     always_comb begin
       ckpt.restore_map[t] = map_q[t][entry];
-      if (walk_restore_q[t]) begin
+      if (walk_request[t]) begin
         ckpt.restore_map[t] = flush.arch_map[t];
       end else if (trace_q[t][entry]) begin
         for (int k = 0; k < TraceSlots; k++) begin
@@ -612,9 +595,9 @@ module dsc_ckpt
 
     always_comb begin
       heads.restore_head[t] = heads_q[t][entry];
-      if (walk_restore_q[t]) begin
+      if (walk_request[t]) begin
         heads.restore_head[t] = walk.commit_head[t];
-      end else if (!repair_q[t]) begin
+      end else if (!repair_start[t]) begin
         heads.restore_head[t] = walk_head_next;
       end else if (trace_q[t][entry]) begin
         heads.restore_head[t].int_ptr =
@@ -624,11 +607,11 @@ module dsc_ckpt
       end
     end
 
-    assign ckpt.restore[t] = repair_q[t] || walk_restore_q[t];
-    assign heads.restore[t] = repair_q[t] || walk_restore_q[t] ||
+    assign ckpt.restore[t] = repair_start[t] || walk_request[t];
+    assign heads.restore[t] = repair_start[t] || walk_request[t] ||
         (walk_active_q && walk_thread_q == thread_t'(t));
-    assign events.repair[t] = repair_q[t];
-    assign events.walk[t] = walk_restore_q[t];
+    assign events.repair[t] = repair_start[t];
+    assign events.walk[t] = walk_request[t];
     assign events.walk_busy[t] = walk.pause[t];
   end
 
@@ -644,17 +627,19 @@ module dsc_ckpt
   logic walk_any;
 
   always_comb begin
-    walk_any = (walk_wait_q != '0) && !walk_active_q;
-    if (walk_wait_q[0] && walk_wait_q[1]) begin
+    walk_any = (walk_waiting != '0) && !walk_active_q;
+    if (walk_waiting[0] && walk_waiting[1]) begin
       walk_pick = !walk_served_q;
     end else begin
-      walk_pick = walk_wait_q[1];
+      walk_pick = walk_waiting[1];
     end
   end
 
+  // A walk requested this cycle starts at once on a free port
   assign walk.start  = walk_any;
   assign walk.thread = walk_pick;
-  assign walk.last   = walk_last_q[walk_pick];
+  assign walk.last   = walk_request[walk_pick] ? resolve.res[walk_pick].rob_id
+      : walk_last_q[walk_pick];
 
   // Entries read out by the reorder buffer, oldest first
   always_comb begin
@@ -689,7 +674,7 @@ module dsc_ckpt
       walk_thread_q <= '0;
       walk_served_q <= '0;
     end else if (walk_any) begin
-      walk_active_q <= !recovery_kill[walk_pick];
+      walk_active_q <= !start_kill[walk_pick];
       walk_thread_q <= walk_pick;
       walk_served_q <= walk_pick;
     end else if (walk_active_q && (walk.done || recovery_kill[walk_thread_q])) begin

@@ -22,10 +22,9 @@ module dsc_ckpt_chk
     input logic         [ NumThreads-1:0][CkptsPerThread-1:0][TraceExits-1:0] pending_q,
     input logic         [ NumThreads-1:0][               1:0][ CkptIdWidth:0] line_q,
     input ckpt_ref_t    [BundleWidth-1:0]                                     lane_ckpt,
-    input logic         [ NumThreads-1:0]                                     repair_q,
+    input logic         [ NumThreads-1:0]                                     repair,
     input logic         [ NumThreads-1:0]                                     hold,
     input logic         [ NumThreads-1:0]                                     walk_request,
-    input logic         [ NumThreads-1:0]                                     walk_restore,
     input logic         [ NumThreads-1:0]                                     walk_wait,
     input logic         [ NumThreads-1:0]                                     pause,
     input logic                                                               walk_active,
@@ -86,7 +85,7 @@ module dsc_ckpt_chk
       // Freed only by resolution, line end, repair, walk end or full flush
       a_free_reason :
       assert property (used_q[t][c] && (open_q[t][c] || pending_q[t][c] != '0) &&
-                       !(flush_valid[t] && flush_all[t]) && !repair_q[t] &&
+                       !(flush_valid[t] && flush_all[t]) && !repair[t] &&
                        !(walk_end && walk_thread == thread_t'(t)) |=> used_q[t][c]);
     end
 
@@ -115,13 +114,15 @@ module dsc_ckpt_chk
     assert property (hold[t] && r1_thread == thread_t'(t) |-> !r1_go);
 
     c_repair :
-    cover property (repair_q[t]);
+    cover property (repair[t]);
 
-    // A walk loads the architectural map and the commit heads in cycle 1 and
-    // pauses commit from then on until it ends
+    // Repair and walk restore in the cycle of the registered resolution, and
+    // a walk pauses commit from then on until it ends
+    a_repair_restore :
+    assert property (repair[t] |-> restore[t]);
+
     a_walk_restore :
-    assert property (walk_request[t] && !(flush_valid[t] && flush_all[t]) |=> walk_restore[t]
-                     && restore[t] && pause[t]);
+    assert property (walk_request[t] |-> restore[t] && pause[t]);
 
     a_pause_held :
     assert property (pause[t] |-> hold[t]);
@@ -200,10 +201,9 @@ bind dsc_ckpt dsc_ckpt_chk u_ckpt_chk (
     .pending_q   (pending_q),
     .line_q      (line_q),
     .lane_ckpt   (ckpt.lane_ckpt),
-    .repair_q    (repair_q),
+    .repair      (repair_start),
     .hold        (hold),
     .walk_request(walk_request),
-    .walk_restore(walk_restore_q),
     .walk_wait   (walk_wait_q),
     .pause       (walk.pause),
     .walk_active (walk_active_q),
