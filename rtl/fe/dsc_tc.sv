@@ -30,7 +30,7 @@ module dsc_tc
     dsc_line_if.tc        line_if,
     dsc_fill_if.tc        fill_if,
     dsc_flush_if.unit     flush_if,
-    dsc_resolve_if.listen resolve_if,
+    dsc_resolve_if.early  resolve_if,
     dsc_ctrl_if.unit      ctrl_if,
     dsc_event_if.tc       event_if
 );
@@ -121,7 +121,7 @@ module dsc_tc
   for (genvar t = 0; t < NumThreads; t++) begin : g_ready
     logic normal;
 
-    assign redirect[t] = resolve_if.valid[t] && resolve_if.res[t].mispredict;
+    assign redirect[t] = resolve_if.early_valid[t] && resolve_if.early_res[t].mispredict;
     assign normal = !outstanding[t] && !f2_miss_of[t]
         && (line_if.lines_free[t] > {1'b0, f2_line_of[t]});
 

@@ -24,7 +24,7 @@ module dsc_tsel
     dsc_line_if.tsel      line_if,
     dsc_bundle_if.tsel    bundle_if,
     dsc_flush_if.unit     flush_if,
-    dsc_resolve_if.listen resolve_if,
+    dsc_resolve_if.early  resolve_if,
     dsc_avail_if.tsel     avail_if,
     dsc_ctrl_if.unit      ctrl_if,
     dsc_event_if.tsel     event_if
@@ -41,11 +41,12 @@ module dsc_tsel
   logic [NumThreads-1:0][1:0] lines_free;
   logic                       dec_take;
 
+  // Every bundle of a redirected thread from R1 to D is younger than the
+  // branch, so the redirect drops them from the counts a cycle before the
+  // partial flush squashes them, and the first correct-path bundle fits in
+  // repair cycle 1
   for (genvar t = 0; t < NumThreads; t++) begin : g_port
-    // A resolution of a uop squashed by this cycle's flush redirects nothing
-    assign redirect[t] = resolve_if.valid[t] && resolve_if.res[t].mispredict
-        && !(flush_if.valid[t] && (flush_if.all[t]
-        || !age_younger(flush_if.age[t], resolve_if.res[t].age)));
+    assign redirect[t] = resolve_if.early_valid[t] && resolve_if.early_res[t].mispredict;
     assign clear[t] = flush_if.valid[t] || redirect[t];
     assign line_drop[t] = redirect[t] || (flush_if.valid[t] && flush_if.all[t]);
     assign line_for[t] = line_if.valid && (line_if.thread == thread_t'(t));
@@ -126,7 +127,7 @@ module dsc_tsel
       .select_valid (select_valid),
       .select_thread(pick),
       .tail_drop    (flush_if.valid),
-      .squash       (flush_if.valid | rename_hold),
+      .squash       (flush_if.valid | rename_hold | redirect),
       .avail_if     (avail_if),
       .ctrl_if      (ctrl_if),
       .fits         (fits),
