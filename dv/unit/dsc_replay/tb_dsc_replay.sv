@@ -88,6 +88,11 @@ module tb_dsc_replay;
   int      shadow_rate;
   int      forced_outcome [$];
   poison_t prev_clear_next;
+
+  // Resolution lane accepted last cycle, and those a flush dropped
+  bit       [NumThreads-1:0] held_valid;
+  resolve_t [NumThreads-1:0] held_res;
+  int                        res_flushed;
   poison_t prev_cancel_next;
   poison_t prev_miss_next;
   logic [NumThreads-1:0] prev_demote_next;
@@ -260,9 +265,18 @@ module tb_dsc_replay;
         fail($sformatf("thread %0d demotion %0b, model %0b", t, poison_bus.demote[t], demoted[t]));
     end
     for (int t = 0; t < NumThreads; t++) begin
-      bit exp_valid = res_valid[t] && (res[t].poison & poison_bus.cancel) == '0;
-      if (resolve_bus.valid[t] !== exp_valid || (exp_valid && resolve_bus.res[t] !== res[t]))
-        fail($sformatf("resolution of thread %0d", t));
+      bit cancelled = (res[t].poison & poison_bus.cancel) != '0;
+      bit flushed = squashes(thread_t'(t), res[t].age);
+      bit exp_valid = rst_n && res_valid[t] && !cancelled && !flushed;
+      if (resolve_bus.early_valid[t] !== exp_valid
+          || (exp_valid && resolve_bus.early_res[t] !== res[t]))
+        fail($sformatf("early resolution of thread %0d", t));
+      if (resolve_bus.valid[t] !== (rst_n && held_valid[t])
+          || (held_valid[t] && resolve_bus.res[t] !== held_res[t]))
+        fail($sformatf("registered resolution of thread %0d", t));
+      if (rst_n && res_valid[t] && !cancelled && flushed) res_flushed++;
+      held_valid[t] = exp_valid;
+      held_res[t]   = res[t];
     end
     prev_clear_next  = poison_bus.clear_next;
     prev_cancel_next = poison_bus.cancel_next;
@@ -433,6 +447,8 @@ module tb_dsc_replay;
     errors = 0;
     cyc = 0;
     clears = 0;
+    res_flushed = 0;
+    held_valid = '0;
     squashed_loads = 0;
     clear_next = '0;
     foreach (busy[b]) busy[b] = 1'b0;
@@ -494,10 +510,10 @@ module tb_dsc_replay;
     throttle_case(17, 3, 5);
     throttle_case(0, 0, 30);
 
-    $display("%0d cycles with a clear, %0d with a cancel, %0d loads squashed, %0d dropped, %0d demotions",
-             clears, cancels, squashed_loads, dropped_loads, demotions);
-    if (cancels == 0 || dropped_loads == 0 || demotions == 0)
-      fail("random run did not reach cancels, dropped loads and demotions");
+    $display("%0d cycles with a clear, %0d with a cancel, %0d loads squashed, %0d dropped, %0d demotions, %0d resolutions flushed",
+             clears, cancels, squashed_loads, dropped_loads, demotions, res_flushed);
+    if (cancels == 0 || dropped_loads == 0 || demotions == 0 || res_flushed == 0)
+      fail("random run did not reach cancels, dropped loads, demotions and flushed resolutions");
     if (errors == 0) begin
       $display("PASS tb_dsc_replay");
       $finish;

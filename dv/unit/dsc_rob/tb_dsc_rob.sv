@@ -23,6 +23,7 @@ module tb_dsc_rob;
   dsc_walk_if walk_bus ();
   dsc_commit_if commit_bus ();
   dsc_resolve_if resolve_bus ();
+  dsc_resolve_if resolve_lane ();
   dsc_poison_if poison_bus ();
   dsc_event_if event_bus ();
 
@@ -61,6 +62,16 @@ module tb_dsc_rob;
       .flush_age    (flush_age),
       .flush_pc     (flush_pc)
   );
+
+  // The lane reaches the reorder buffer registered, after the filter that
+  // drops a resolution squashed by the flush of its own cycle
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NumThreads; k++) begin
+      resolve_bus.valid[k] <= rst_n && resolve_lane.valid[k] && !(flush_valid[k] && (flush_all[k]
+          || !age_younger(flush_age[k], resolve_lane.res[k].age)));
+      resolve_bus.res[k] <= resolve_lane.res[k];
+    end
+  end
 
   // ===========================================================================
   // Reference model state
@@ -975,24 +986,24 @@ module tb_dsc_rob;
   endtask
 
   task automatic drive_resolutions(bit flush_now[NumThreads], bit flush_all_now[NumThreads]);
-    resolve_bus.valid = '0;
-    resolve_bus.res   = '0;
+    resolve_lane.valid = '0;
+    resolve_lane.res   = '0;
     for (int k = 0; k < NumThreads; k++) begin
       // A resolution of a uop squashed in this cycle is ignored
       if (flush_now[k] && !flush_all_now[k] && $urandom_range(99) < knob_stray) begin
         foreach (stray_q[i]) begin
           Uop u = stray_q[i];
           if (u.thread == k && u.needs_res && !u.res_sent) begin
-            resolve_bus.valid[k] = 1'b1;
-            resolve_bus.res[k].rob_id = u.rob_id;
-            resolve_bus.res[k].age = u.age;
-            resolve_bus.res[k].ckpt = u.ckpt;
-            resolve_bus.res[k].mispredict = 1'b1;
-            resolve_bus.res[k].target = u.target;
+            resolve_lane.valid[k] = 1'b1;
+            resolve_lane.res[k].rob_id = u.rob_id;
+            resolve_lane.res[k].age = u.age;
+            resolve_lane.res[k].ckpt = u.ckpt;
+            resolve_lane.res[k].mispredict = 1'b1;
+            resolve_lane.res[k].target = u.target;
             break;
           end
         end
-        if (resolve_bus.valid[k]) continue;
+        if (resolve_lane.valid[k]) continue;
       end
       foreach (queue_q[k][i]) begin
         Uop u = queue_q[k][i];
@@ -1000,16 +1011,16 @@ module tb_dsc_rob;
             && $urandom_range(
                 99
             ) < knob_resolve) begin
-          resolve_bus.valid[k] = 1'b1;
-          resolve_bus.res[k].rob_id = u.rob_id;
-          resolve_bus.res[k].age = u.age;
-          resolve_bus.res[k].ckpt = u.ckpt;
-          resolve_bus.res[k].mispredict = u.mp_plan;
-          resolve_bus.res[k].taken = u.mp_plan;
-          resolve_bus.res[k].target = u.target;
+          resolve_lane.valid[k] = 1'b1;
+          resolve_lane.res[k].rob_id = u.rob_id;
+          resolve_lane.res[k].age = u.age;
+          resolve_lane.res[k].ckpt = u.ckpt;
+          resolve_lane.res[k].mispredict = u.mp_plan;
+          resolve_lane.res[k].taken = u.mp_plan;
+          resolve_lane.res[k].target = u.target;
           if (!flush_all_now[k]) begin
             u.res_sent = 1'b1;
-            u.res_vis  = cyc + 1;
+            u.res_vis  = cyc + 2;
             if (flush_now[k]) seen_older_in_flush++;
             if (u.mp_plan) take_mispredict(k, u);
           end
@@ -1110,7 +1121,7 @@ module tb_dsc_rob;
       rob_bus.lane_valid = '0;
       rob_bus.new_row_valid = '0;
       comp_valid = '0;
-      resolve_bus.valid = '0;
+      resolve_lane.valid = '0;
       poison_bus.cancel = '0;
     end
 
@@ -1402,7 +1413,7 @@ module tb_dsc_rob;
     foreach (seen_trap_at[i]) seen_trap_at[i] = 1'b0;
     reset_cycles = 4;
     comp_valid = '0;
-    resolve_bus.valid = '0;
+    resolve_lane.valid = '0;
     poison_bus.cancel = '0;
     poison_bus.clear = '0;
     walk_bus.start = 1'b0;

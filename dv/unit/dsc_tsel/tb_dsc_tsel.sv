@@ -336,8 +336,8 @@ module tb_dsc_tsel;
 
       for (int t = 0; t < NumThreads; t++) begin
         bit lf;
-        redirect[t] = resolve_if.valid[t] && resolve_if.res[t].mispredict &&
-                      !(flush_if.valid[t] && (flush_if.all[t] || !age_younger(flush_if.age[t], resolve_if.res[t].age)));
+        redirect[t] = resolve_if.early_valid[t] && resolve_if.early_res[t].mispredict &&
+                      !(flush_if.valid[t] && (flush_if.all[t] || !age_younger(flush_if.age[t], resolve_if.early_res[t].age)));
         clear[t] = flush_if.valid[t] || redirect[t];
         drop[t] = redirect[t] || (flush_if.valid[t] && flush_if.all[t]);
         if (flush_if.valid[t] && !flush_if.all[t] && mq[t].size() != 0) fail("queue not empty at a partial flush");
@@ -592,8 +592,8 @@ module tb_dsc_tsel;
     flush_if.arch_map = '0;
     flush_if.oldest_valid = '0;
     flush_if.oldest_age = '0;
-    resolve_if.valid = '0;
-    resolve_if.res = '0;
+    resolve_if.early_valid = '0;
+    resolve_if.early_res = '0;
     ctrl_if.trace_en = 1;
     ctrl_if.thread_en = 2'b11;
     ctrl_if.policy_rr = 0;
@@ -624,11 +624,18 @@ module tb_dsc_tsel;
       flush_if.all[t] = !stim_cut[t] || $urandom_range(0, 3) == 0;
       flush_if.age[t] = stim_cut[t] ? stim_cut_age[t] : age_t'($urandom);
     end
-    resolve_if.res[0].age = age_t'($urandom);
-    resolve_if.res[1].age = age_t'($urandom);
-    resolve_if.valid = {$urandom_range(0, 999) < resolve_rate, $urandom_range(0, 999) < resolve_rate};
-    resolve_if.res[0].mispredict = $urandom_range(0, 3) != 0;
-    resolve_if.res[1].mispredict = $urandom_range(0, 3) != 0;
+    resolve_if.early_res[0].age = age_t'($urandom);
+    resolve_if.early_res[1].age = age_t'($urandom);
+    resolve_if.early_valid = {$urandom_range(0, 999) < resolve_rate, $urandom_range(0, 999) < resolve_rate};
+    resolve_if.early_res[0].mispredict = $urandom_range(0, 3) != 0;
+    resolve_if.early_res[1].mispredict = $urandom_range(0, 3) != 0;
+    // The early lane comes filtered against this cycle's flush
+    for (int t = 0; t < NumThreads; t++) begin
+      if (flush_if.valid[t] && (flush_if.all[t] || !age_younger(flush_if.age[t],
+          resolve_if.early_res[t].age))) begin
+        resolve_if.early_valid[t] = 1'b0;
+      end
+    end
     rename_hold = {$urandom_range(0, 99) < hold_rate, $urandom_range(0, 99) < hold_rate};
     if (tight && $urandom_range(0, 3) == 0) set_avail($urandom_range(0, 2) == 0);
 
@@ -649,10 +656,10 @@ module tb_dsc_tsel;
 
     // F1: a request is taken under the rule of the trace cache
     for (int t = 0; t < NumThreads; t++) begin
-      redirect[t] = resolve_if.valid[t] && resolve_if.res[t].mispredict &&
-                    !(flush_if.valid[t] && (flush_if.all[t] || !age_younger(flush_if.age[t], resolve_if.res[t].age)));
+      redirect[t] = resolve_if.early_valid[t] && resolve_if.early_res[t].mispredict &&
+                    !(flush_if.valid[t] && (flush_if.all[t] || !age_younger(flush_if.age[t], resolve_if.early_res[t].age)));
       stim_cut[t] = redirect[t];
-      stim_cut_age[t] = resolve_if.res[t].age + age_t'(1);
+      stim_cut_age[t] = resolve_if.early_res[t].age + age_t'(1);
     end
     // The rename hold rises with an accepted mispredict, as the checkpoints raise it
     rename_hold = rename_hold | redirect;

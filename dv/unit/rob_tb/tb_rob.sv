@@ -43,6 +43,7 @@ module tb_rob;
   dsc_walk_if    walk_if ();
   dsc_commit_if  commit_if ();
   dsc_resolve_if resolve_if ();
+  dsc_resolve_if resolve_lane ();
   dsc_poison_if  poison_if ();
   dsc_event_if   event_if ();
 
@@ -57,6 +58,16 @@ module tb_rob;
   logic      [  NumThreads-1:0] flush_all;
   age_t      [  NumThreads-1:0] flush_age;
   pc_t       [  NumThreads-1:0] flush_pc;
+
+  // The reorder buffer sees each lane registered, after the filter that
+  // drops a resolution squashed by the flush of its own cycle
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NumThreads; k++) begin
+      resolve_if.valid[k] <= rst_n && resolve_lane.valid[k] && !(flush_valid[k] && (flush_all[k]
+          || !age_younger(flush_age[k], resolve_lane.res[k].age)));
+      resolve_if.res[k] <= resolve_lane.res[k];
+    end
+  end
 
   dsc_rob u_rob (
       .clk          (clk),
@@ -365,8 +376,8 @@ module tb_rob;
     walk_if.thread = '0;
     walk_if.last = '0;
     walk_if.pause = '0;
-    resolve_if.valid = '0;
-    resolve_if.res = '0;
+    resolve_lane.valid = '0;
+    resolve_lane.res = '0;
     poison_if.load_select = '0;
     poison_if.load_thread = '0;
     poison_if.load_age = '0;
@@ -545,8 +556,8 @@ module tb_rob;
         rs.ckpt = u.e.ckpt;
         rs.mispredict = u.fail_mispredict;
         rs.target = pc_t'($urandom) & ~pc_t'(1);
-        resolve_if.valid[u.thread] = 1'b1;
-        resolve_if.res[u.thread] = rs;
+        resolve_lane.valid[u.thread] = 1'b1;
+        resolve_lane.res[u.thread] = rs;
         r_uops[u.thread] = u;
         if (debug) $display("DEBUG  cycle %0d  resolve seq %0d age %0d mispredict %0d target %h", c, u.seq, u.e.age,
                             rs.mispredict, rs.target);
@@ -595,8 +606,8 @@ module tb_rob;
         rs.mispredict = u.fail_mispredict || ($urandom_range(0, 99) < mispredict_rate);
         rs.taken = $urandom_range(0, 1);
         rs.target = pc_t'($urandom) & ~pc_t'(1);
-        resolve_if.valid[u.thread] = 1'b1;
-        resolve_if.res[u.thread] = rs;
+        resolve_lane.valid[u.thread] = 1'b1;
+        resolve_lane.res[u.thread] = rs;
         r_uops[u.thread] = u;
         if ($urandom_range(0, 1) == 0) continue;
       end
@@ -994,8 +1005,8 @@ module tb_rob;
         bit live = by_rob.exists(int'(u.e.rob_id)) && by_rob[int'(u.e.rob_id)] == u;
         if (!live || (g.valid && g.flush && g.thread == k)) continue;
         u.resolved = 1'b1;
-        u.mispredict = resolve_if.res[k].mispredict;
-        u.target = resolve_if.res[k].target;
+        u.mispredict = resolve_lane.res[k].mispredict;
+        u.target = resolve_lane.res[k].target;
         if (u.mispredict) begin
           pf_cycle[k] = c + 1;
           pf_age[k] = u.e.age + 1'b1;
@@ -1208,7 +1219,7 @@ module tb_rob;
     rob_if.new_row_valid = 2'($urandom);
     comp_valid = NumCompLanes'($urandom);
     for (int i = 0; i < NumCompLanes; i++) comp[i] = complete_t'({$urandom, $urandom, $urandom});
-    resolve_if.valid = 2'($urandom);
+    resolve_lane.valid = 2'($urandom);
   endfunction
 
   initial begin
