@@ -115,4 +115,22 @@ No.   Failing case                                  Severity  Fix or reason for 
       Trace-path uops are never captured, so the              are installed.
       full trace never replaces it and the rename
       rate stays low.
+19    With the queue drop moved to cycle 1, the     High      The filtered lane of cycle 0 gives the        Top-level repair suite (smt2): every sampled
+      correct-path request of cycle 0 meets a full            resolving thread its request ready and        single trace-exit repair with a held
+      queue and is refused, or its line queues                lookup priority, drops its uop queue and its  checkpoint at 2 cycles, the other thread at
+      behind the wrong path and enters R1 in cycle            lookups in F1 and F2, and drops its bundles   90% or more of its rate. Unit tests dsc_tc
+      3. A squash in cycle 1 could also drop the              in R1 to D from the select counts. The line   redirect priority and dsc_tsel repairs past
+      line after its hit was reported.                        answering the cycle-0 request passes from F2  dead bundles.
+                                                              to the bundle register in cycle 1 and enters
+                                                              R1 in cycle 2.
+21    The squash list of cycle 1 left out the       Medium    Both are squashed or killed in cycle 1 by     Top-level suites with mispredicts and load
+      bundle in D with its LSQ allocation notices,            the partial flush, which the ROB shows in     traffic against Spike: lsq-customer,
+      and the kill of reserved broadcasts did not             cycle 1 from the registered resolution. A     replay-branch (smt2), recovery-random-4 and
+      name one reserved by the grant of cycle 1.              wrong-path uop issued in cycle 0 or 1 is      the corner suites (smt2).
+                                                              dropped by the execution cluster on the
+                                                              flush port.
+22    Both threads resolving in one cycle put the   Medium    None. It needs a second lookup port and an    Top-level repair suite (smt2), which reports
+      second thread's bundle in R1 in cycle 3,                R1 split between threads. The specification   repairs of both threads in one cycle apart
+      above the two-cycle repair target.                      states the miss, and it is listed in the      from single ones, and the
+                                                              known issues.                                 corner-simultaneous-walk suite.
 ====  ============================================  ========  ============================================  ============================================

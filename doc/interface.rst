@@ -491,11 +491,12 @@ A request is taken in a cycle in which rst_n, ``treq_valid`` and
 ``treq_ready[treq_thread]`` are high. ``treq_ready[k]`` is high when thread k's
 queue has room for more lines than thread k has hits in F2, no decode block of
 thread k is outstanding and no miss of thread k is in F2. In a cycle in which a
-mispredict resolution of thread k is presented on its lane, ``treq_ready[k]``
-is high whatever the queue room, the outstanding block and a miss of thread k
-in F2 show, because that miss belongs to the squashed path. The other thread's
-ready is then low. When mispredict resolutions of both threads are presented in
-one cycle, ``treq_ready[0]`` is high and ``treq_ready[1]`` is low.
+mispredict resolution of thread k is presented on its lane and accepted
+(section 3.6), ``treq_ready[k]`` is high whatever the queue room, the
+outstanding block and a miss of thread k in F2 show, because that miss belongs
+to the squashed path. The other thread's ready is then low. When accepted
+mispredict resolutions of both threads are presented in one cycle,
+``treq_ready[0]`` is high and ``treq_ready[1]`` is low.
 ``treq_ready[k]`` is low, whatever else holds, in the following cycles:
 
 * a cycle in which thread k's flush output shows a flush, full or partial,
@@ -619,11 +620,14 @@ indirect jump that is neither dropped nor squashed, on its thread's lane, no
 earlier than t+4. A direct jump has no resolution. ``ckpt`` must echo the issue
 payload. ``target`` is the PC at which the thread continues after the transfer,
 whichever the direction. A resolution is accepted when its poison does not meet
-``poison_cancel`` and its uop is not squashed. An accepted mispredict starts a
-repair, or a walk when ``ckpt.valid`` is low or names a checkpoint that is no
-longer held (Dschubba-SMT Engine Specification, sections 6.4 and 6.5). The
-front end redirects the thread in the resolution's own cycle and may present
-the correct-path trace request in that cycle.
+``poison_cancel`` and no flush of its thread in the same cycle squashes its uop.
+The engine registers an accepted resolution at its boundary. The front end
+redirects the thread in the resolution's own cycle and may present the
+correct-path trace request in that cycle. In the next cycle the branch is
+marked resolved, and an accepted mispredict shows its partial flush (section
+3.9) and starts a repair, or a walk when ``ckpt.valid`` is low or names a
+checkpoint that is no longer held (Dschubba-SMT Engine Specification, sections
+6.4 and 6.5). A full flush of the thread in that cycle squashes the resolution.
 
 3.7 Load Response and Late Wakeup
 =================================
@@ -663,14 +667,19 @@ A commit group holds one to six uops of ``commit_thread`` in program order from
 lane 0. The LSQ releases committed stores on it. A commit group ends before an
 uncompleted or excepting uop, after a serializing uop and after a mispredicted
 branch, which commits without a flush. A conditional branch or an indirect jump
-counts as completed only when its resolution has also arrived. At most one trap is reported per cycle, in the cycle in which the
+counts as completed only when its resolution has also arrived, and commits no
+earlier than two cycles after its resolution. At most one trap is reported per
+cycle, in the cycle in which the
 thread is flushed (``flush_all`` high). Older uops of that thread commit in
 earlier cycles or in the trap cycle.
 
 Flushes are signalled as the following table shows, with b the mispredicted
 branch's age. After a flush in cycle f the neighborhood must send no
 completion, resolution, load outcome, late wakeup or LSQ report for a squashed
-uop from cycle f+1, and a report for one in cycle f is ignored.
+uop from cycle f+1, and a report for one in cycle f is ignored. A squashed uop
+can still be issued in the resolution cycle and in cycle f of a repair or walk.
+The execution cluster must drop it on the flush port like any other squashed
+uop in flight.
 
 ============================  =========  =====  ===========  ==================
 Cause                         Cycle      All    Age          Refetch PC
@@ -873,7 +882,8 @@ Capture and flush or mispredict of its thread  The capture group is dropped whol
 Retirement and flush of a captured uop         The flush wins.
 Resolutions of both threads                    Both are repaired in cycle 1, independently. Thread 0's
                                                request is taken in cycle 0 and its bundle enters R1 in
-                                               cycle 2. Thread 1's bundle enters R1 in cycle 3.
+                                               cycle 2. Thread 1's bundle enters R1 in cycle 3, which
+                                               misses the repair target for thread 1.
 Resolution in cycle 1 of a repair or walk      A mispredict of an older branch, an earlier exit of the
                                                same checkpoint included, starts a new recovery whose
                                                cycle 1 is cycle 2. A resolution of a later exit or a

@@ -108,7 +108,8 @@ enables.
 A few outputs are formed combinationally in the cycle they belong to, with no
 register in between. They are the issue ports, which show a uop in the cycle in
 which it is selected, the LSQ allocation in D, the capture of dispatched uops
-for trace build, and the accepted resolutions passed to dsc_ckpt.
+for trace build, and the filtered resolution lane that the front end reads in
+the resolution cycle (section 6.4).
 
 =================
 3 Uops and Traces
@@ -444,8 +445,10 @@ follow (section 6.4).
 A thread's bundle is selected only when the whole bundle is covered by each of
 the following resources. The thread's bundle in R1 is counted against its free
 tags, and its bundles in R1 to D against the other resources. Bundles squashed
-by a flush or by the rename hold are not counted from the next cycle, so the
-wrong path of a repairing thread does not hold back its first correct-path
+by a flush or by the rename hold are not counted from the next cycle. The
+bundles of a thread redirected in cycle 0 of a repair or walk are dropped from
+the counts in that cycle, because all of them are younger than the branch, so
+the wrong path of a repairing thread does not hold back its first correct-path
 bundle in repair cycle 1.
 
 * free tags of each class in the thread's own free lists,
@@ -592,44 +595,61 @@ has passed R1. A freed checkpoint can be taken again in the cycle after it is
 freed. A repair frees the younger checkpoints of its thread, a walk frees
 checkpoints at its end (section 6.5) and a full flush frees every one. Commit
 never frees a checkpoint. A resolution acts only on a checkpoint held at the
-start of its cycle.
+start of cycle 1, the cycle after it is presented.
 
 6.4 One-Cycle Repair
 ====================
 
-A mispredict resolution of a thread presented in cycle 0 is accepted when its
-poison does not meet the cancel mask of that cycle and no flush of the thread
-in that cycle squashes its branch. It is therefore ignored when such a flush
-has ``flush_all`` set or an age at or older than the branch's own. An accepted
-resolution marks its branch resolved and mispredicted in the ROB. An accepted
-mispredict is repaired from its checkpoint when its checkpoint reference is
-valid and names a held checkpoint, and by a walk otherwise (section 6.5). The
-resolution's ``target`` is the PC at which the thread continues. Cycles are
-counted from the resolution, and b is the branch's age. The steps of a repair
-are given in the following table.
+A resolution of a thread presented in cycle 0 is accepted when its poison does
+not meet the cancel mask of that cycle and no flush of the thread in that cycle
+squashes its branch. It is therefore ignored when such a flush has
+``flush_all`` set or an age at or older than the branch's own. dsc_replay
+applies this filter and registers the accepted lane, with its checkpoint
+reference, at the engine's boundary. The filtered lane of cycle 0 drives only
+the front end, whose actions are thread-wide and need no age compare. Every
+other unit acts on the register in cycle 1. The registered resolution marks its
+branch resolved and mispredicted in the ROB in cycle 1, unless a full flush of
+the thread in cycle 1 squashes it. An accepted mispredict is repaired from its
+checkpoint when its checkpoint reference is valid and names a held checkpoint,
+and by a walk otherwise (section 6.5). The resolution's ``target`` is the PC at
+which the thread continues. Cycles are counted from the resolution, and b is
+the branch's age. The steps of a repair are given in the following table.
 
 =====  =========================================================================
 Cycle  Action
 =====  =========================================================================
-0      Resolution accepted. The thread's rename hold rises (section 6.6). A
-       trace request of the same thread in this cycle is taken as the first
-       correct-path fetch.
+0      Resolution accepted and registered. A trace request of the same thread
+       in this cycle is taken as the first correct-path fetch. The thread's
+       uop queue and its lookups in F1 and F2 are dropped, and thread select
+       does not pick the thread.
 1      dsc_ckpt writes the merged map and the allocation heads and frees the
-       younger checkpoints. The ROB shows ``flush_valid`` high, ``flush_all``
-       low, ``flush_age`` b+1 and ``flush_pc`` the target, and the thread's
-       uops after the branch are squashed in every unit. Completions and
-       resolutions of squashed uops are ignored, and an exception recorded for
-       a squashed uop is dropped. The rename hold falls, because the partial
-       flush squashes R1 to R3, and thread select can pick the thread's first
-       correct-path bundle, the line answering the request of cycle 0.
+       younger checkpoints. The ROB marks the branch resolved and shows
+       ``flush_valid`` high, ``flush_all`` low, ``flush_age`` b+1 and
+       ``flush_pc`` the target. The thread's uops after the branch are
+       squashed in R1 to R3, in D with their LSQ allocation notices, in the
+       banks, in the ROB and in the capture buffer. Completions and resolutions
+       of squashed uops are ignored, and an exception recorded for a squashed
+       uop is dropped. Thread select can pick the thread's first correct-path
+       bundle, the line answering the request of cycle 0, which passes from F2
+       straight to the bundle register.
 2      The ROB returns the rows after the branch's row to the shared pool
        (section 8.1). R1 accepts the thread's next bundle.
 =====  =========================================================================
 
-Commit of the thread goes on in cycles 0 and 1. The mispredicted branch later
-ends its commit group and commits without a further flush (section 8.2). A
-trap or a serializing commit of the thread chosen in cycle 0 gives a full flush
-in cycle 1, which wins over the partial flush.
+Commit of the thread goes on in cycles 0 and 1. The mispredicted branch can
+commit from cycle 2, ends its commit group and commits without a further flush
+(section 8.2). A trap or a serializing commit of the thread chosen in cycle 0
+gives a full flush in cycle 1, which wins over the partial flush and squashes
+the registered resolution.
+
+A wrong-path uop of the thread that a bank selects in cycle 0 or 1 is issued.
+The execution cluster drops it on the partial flush of cycle 1 and gives it no
+report, as the Dschubba-SMT Interface Specification, section 3.9, requires. A
+wrong-path bundle renamed in R1 in cycle 0 pops tags and can take a checkpoint.
+The repair returns those tags by restoring the heads and frees that checkpoint
+as a younger one. A returned tag is allocated again in R1 in cycle 2 at the
+earliest and marked busy in R3, after which no broadcast of a squashed uop can
+mark it ready.
 
 A mispredict of an older branch of the thread accepted in cycle 1 starts a new
 recovery, whose cycle 1 is cycle 2. An earlier, unresolved exit of the same
@@ -650,18 +670,27 @@ give it. When the request hits, the first correct-path bundle enters R1 in
 cycle 2. Trace lines requested before cycle 0 and decode groups taken before
 cycle 0 are discarded.
 
+A bundle that a redirected thread has in D in cycle 0 is dispatched and takes
+bank entries until the squash of cycle 1 frees them. When the thread's bank
+room is then short, thread select waits a cycle and the first correct-path
+bundle enters R1 in cycle 3. This misses the repair target of section 12, and
+the miss is listed in the known issues of the Dschubba-SMT Verification Plan,
+section 7, with its figure.
+
 When both threads resolve mispredicts in the same cycle, both are repaired in
 cycle 1, because maps and heads are kept per thread. The lookup port and R1
 take one thread a cycle, and the tie always goes to thread 0. Its request has
 the lookup port in cycle 0 and its bundle enters R1 in cycle 2, while thread 1's
-bundle enters R1 in cycle 3. This fixed order is a limit of the specification,
-and the harness reports such events apart from single repairs.
+bundle enters R1 in cycle 3. Thread 1 therefore misses the repair target of
+section 12 in this case. The miss is listed in the known issues of the
+Dschubba-SMT Verification Plan, section 7, with the figure of the repair
+suite, which reports such events apart from single repairs.
 
 6.5 Walk
 ========
 
 A mispredict whose checkpoint reference is invalid, or names a free checkpoint,
-is repaired by a walk. The thread's rename is held from cycle 0, and the other
+is repaired by a walk. The thread's rename is held from cycle 1, and the other
 thread renames and commits as before. In cycle 1 the ROB shows the same partial
 flush as for a repair, and the speculative map is loaded from the architectural
 map and the allocation heads from the commit heads, both including the commit
@@ -679,9 +708,9 @@ the walk port free, s is cycle 1.
 ========================  ==========================================================
 Cycle                     Action
 ========================  ==========================================================
-0                         Resolution accepted, rename of the thread held
-1                         Partial flush, map and heads loaded, commit of the thread
-                          paused
+0                         Resolution accepted and registered
+1                         Partial flush, map and heads loaded, rename and commit of
+                          the thread held
 s                         Walk starts, the ROB takes its read pointer
 s+1                       The ROB reads the first entries
 s+2 to s+1+ceil(n/6)      Map writes and head advances, six entries a cycle. The
@@ -893,7 +922,9 @@ answers a reissued load with a hit or a miss after a bounded number of
 conflicts.
 
 A mispredicting resolution presented in cycle 0 squashes the younger uops in
-cycle 1. Outcomes of squashed loads presented in cycle 0 still drive the masks
+cycle 1. A squashed uop selected in cycle 0 or 1 is issued and dropped by the
+execution cluster on the flush port. Outcomes of squashed loads presented in
+cycle 0 still drive the masks
 in cycle 1, which is harmless. Reports and late wakeups of squashed uops are
 ignored in cycle 1, and the bits of squashed loads are freed in cycle 1. Every
 other flush treats its own cycle as cycle 1.
