@@ -36,6 +36,9 @@ module dsc_rob_chk
     input logic [NumThreads-1:0][            7:0] uops_held,
     input logic [NumThreads-1:0]                  flush_valid,
     input logic [NumThreads-1:0]                  flush_all,
+    input age_t [NumThreads-1:0]                  flush_age,
+    input logic [NumThreads-1:0]                  res_valid,
+    input resolve_t [NumThreads-1:0]              res,
     input logic [NumThreads-1:0]                  skip,
 
     // Walk read-out
@@ -170,6 +173,14 @@ module dsc_rob_chk
   a_walk_paused :
   assert property (walk_counting && pause[walk_thread] |-> !(sel_any && sel_thread == walk_thread));
 
+  // A registered mispredict shows its partial flush in its own cycle, unless
+  // a full flush of the thread wins
+  for (genvar t = 0; t < NumThreads; t++) begin : g_cut
+    a_cut_same_cycle :
+    assert property (res_valid[t] && res[t].mispredict |->
+                     flush_valid[t] && (flush_all[t] || flush_age[t] == res[t].age + age_t'(1)));
+  end
+
   a_rows_bound :
   assert property (rows_held[0] + rows_held[1] <= RobRowWidth'(RobRows));
 
@@ -201,6 +212,9 @@ bind dsc_rob dsc_rob_chk u_chk (
     .uops_held      (dispatch.uops_held),
     .flush_valid    (flush_valid),
     .flush_all      (flush_all),
+    .flush_age      (flush_age),
+    .res_valid      (resolve.valid),
+    .res            (resolve.res),
     .skip           (skip),
     .walk_start     (walk.start),
     .walk_thread    (u_walk.thread_q),

@@ -19,7 +19,11 @@ module dsc_replay_chk
     input logic          [ PoisonWidth-1:0]                                      cancelled,
     input logic          [NumLoadPorts-1:0][LoadOutcomeLat-1:0][PoisonIdWidth:0] pipe,
     input logic          [NumLoadPorts-1:0]                                      ld_resp_valid,
-    input load_outcome_e [NumLoadPorts-1:0]                                      ld_resp
+    input load_outcome_e [NumLoadPorts-1:0]                                      ld_resp,
+    input logic          [  NumThreads-1:0]                                      early_valid,
+    input resolve_t      [  NumThreads-1:0]                                      early_res,
+    input logic          [  NumThreads-1:0]                                      res_valid,
+    input resolve_t      [  NumThreads-1:0]                                      res
 );
 
   // A bit lives from select to one cycle after its outcome acts
@@ -115,6 +119,22 @@ module dsc_replay_chk
     else $error("poison bit %0d held past its outcome", b);
   end
 
+  // ===========================================================================
+  // Resolution capture
+  // ===========================================================================
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_res
+    a_res_registered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     ##1 res_valid[t] == $past(early_valid[t])
+                     && (!res_valid[t] || res[t] == $past(early_res[t])))
+    else $error("thread %0d resolution not the lane accepted a cycle before", t);
+
+    a_res_uncancelled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     early_valid[t] |-> (early_res[t].poison & cancel) == '0);
+  end
+
 endmodule
 
 bind dsc_replay dsc_replay_chk u_chk (
@@ -131,5 +151,9 @@ bind dsc_replay dsc_replay_chk u_chk (
     .cancelled    (cancelled),
     .pipe         (pipe_q),
     .ld_resp_valid(ld_resp_valid),
-    .ld_resp      (ld_resp)
+    .ld_resp      (ld_resp),
+    .early_valid  (resolve_if.early_valid),
+    .early_res    (resolve_if.early_res),
+    .res_valid    (resolve_if.valid),
+    .res          (resolve_if.res)
 );

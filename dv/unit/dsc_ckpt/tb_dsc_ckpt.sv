@@ -21,6 +21,17 @@ module tb_dsc_ckpt;
   dsc_ckpt_if ckpt ();
   dsc_head_if heads ();
   dsc_resolve_if resolve ();
+  dsc_resolve_if resolve_lane ();
+
+  // The unit sees each lane registered, after the filter that drops a
+  // resolution squashed by the flush of its own cycle
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NumThreads; t++) begin
+      resolve.valid[t] <= rst_n && resolve_lane.valid[t] && !(flush.valid[t] && (flush.all[t]
+          || !age_younger(flush.age[t], resolve_lane.res[t].age)));
+      resolve.res[t] <= resolve_lane.res[t];
+    end
+  end
   dsc_flush_if flush ();
   dsc_walk_if walk ();
   dsc_event_if events ();
@@ -226,6 +237,11 @@ module tb_dsc_ckpt;
   // Walk: second cycle, waiting for the port, and the port
   bit walk_second[NumThreads];
   bit walk_waiting[NumThreads];
+
+  // Resolution accepted last cycle, which the unit applies this cycle
+  ckpt_obj res_obj_q[NumThreads];
+  int res_exit_q[NumThreads];
+  bit res_mispredict_q[NumThreads];
   res_item walk_branch[NumThreads];
   bit port_active;
   int port_thread;
@@ -299,6 +315,7 @@ module tb_dsc_ckpt;
     repair_obj[t] = null;
     walk_second[t] = 1'b0;
     walk_waiting[t] = 1'b0;
+    res_obj_q[t] = null;
     rob_list[t].delete();
   endfunction
 
@@ -393,8 +410,8 @@ module tb_dsc_ckpt;
       heads.head[t].int_ptr = 8'(rnd_range(0, IntPregsPerThr - 1));
       heads.head[t].fp_ptr  = 8'(rnd_range(0, FpPregsPerThr - 1));
     end
-    resolve.valid    = '0;
-    resolve.res      = '0;
+    resolve_lane.valid = '0;
+    resolve_lane.res   = '0;
     flush.valid      = '0;
     flush.all        = '0;
     flush.age        = '0;
@@ -573,11 +590,11 @@ module tb_dsc_ckpt;
         res_sent[t]  = res_pool[t][pick];
         res_valid[t] = 1'b1;
         res_pool[t].delete(pick);
-        resolve.valid[t]          = 1'b1;
-        resolve.res[t].ckpt       = res_sent[t].ref_;
-        resolve.res[t].mispredict = res_sent[t].mispredict;
-        resolve.res[t].rob_id     = res_sent[t].entry.id;
-        resolve.res[t].age        = res_sent[t].entry.age;
+        resolve_lane.valid[t]          = 1'b1;
+        resolve_lane.res[t].ckpt       = res_sent[t].ref_;
+        resolve_lane.res[t].mispredict = res_sent[t].mispredict;
+        resolve_lane.res[t].rob_id     = res_sent[t].entry.id;
+        resolve_lane.res[t].age        = res_sent[t].entry.age;
       end
     end
 
@@ -597,6 +614,10 @@ module tb_dsc_ckpt;
     bit repair_start[NumThreads];
     bit walk_request[NumThreads];
     bit kill[NumThreads];
+    bit start_kill[NumThreads];
+    bit repair_now[NumThreads];
+    bit walk_now[NumThreads];
+    bit waiting[NumThreads];
     bit hold[NumThreads];
     bit pause[NumThreads];
     bit start;
@@ -639,10 +660,15 @@ module tb_dsc_ckpt;
                                         (port_active && port_thread == th)))
           restarts++;
       end
-      kill[th]  = repair_start[th] || walk_request[th] || flush_thread[th];
-      pause[th] = walk_waiting[th] || (port_active && port_thread == th);
-      // Repair cycle 1 needs no hold, because its partial flush squashes R1 to R3
-      hold[th]  = repair_start[th] || walk_request[th] || pause[th];
+      // The unit repairs or walks in the cycle after the resolution, unless a
+      // full flush of that cycle squashes it, and holds rename only for a walk
+      repair_now[th] = repair_second[th] && !flush_thread[th];
+      walk_now[th]   = walk_second[th] && !flush_thread[th];
+      waiting[th]    = walk_waiting[th] || walk_now[th];
+      kill[th]       = repair_now[th] || walk_now[th] || flush_thread[th];
+      start_kill[th] = repair_now[th] || flush_thread[th];
+      pause[th]      = waiting[th] || (port_active && port_thread == th);
+      hold[th]       = pause[th];
       if (ckpt.hold[th] != hold[th]) begin
         fail($sformatf(
              "cycle %0d thread %0d: hold %0d, model %0d", cycle, th, ckpt.hold[th], hold[th]));
@@ -654,20 +680,20 @@ module tb_dsc_ckpt;
     end
 
     // The port: a waiting thread starts when no walk runs, alternating
-    start = !port_active && (walk_waiting[0] || walk_waiting[1]);
-    pick  = (walk_waiting[0] && walk_waiting[1]) ? 1 - port_served : int'(walk_waiting[1]);
+    start = !port_active && (waiting[0] || waiting[1]);
+    pick  = (waiting[0] && waiting[1]) ? 1 - port_served : int'(waiting[1]);
     if (walk.start != start) begin
       fail($sformatf("cycle %0d: walk start %0d, model %0d", cycle, walk.start, start));
     end else if (start && (int'(walk.thread) != pick || walk.last != walk_branch[pick].entry.id)) begin
       fail($sformatf("cycle %0d: walk of thread %0d, model %0d", cycle, walk.thread, pick));
     end
     for (int th = 0; th < NumThreads; th++) begin
-      if (walk_waiting[th] && port_active && port_thread != th) walk_queued++;
+      if (waiting[th] && port_active && port_thread != th) walk_queued++;
     end
     if (ckpt.walk != port_active) begin
       fail($sformatf("cycle %0d: walk writes %0d, model %0d", cycle, ckpt.walk, port_active));
     end else if (port_active) begin
-      check_walk_writes();
+      check_walk_writes(!(repair_now[port_thread] || walk_now[port_thread]));
     end
 
     t = bundle_thread;
@@ -855,16 +881,19 @@ module tb_dsc_ckpt;
       if (resolving[th] != null && !res_sent[th].mispredict && !res_sent[th].ref_.valid) begin
         fail("model: correct resolution without a checkpoint");
       end
-      if (resolving[th] != null) begin
-        int exit;
-        exit = int'(res_sent[th].ref_.exit);
-        resolving[th].pending[exit] = 1'b0;
-        if (res_sent[th].mispredict) begin
-          for (int k = exit + 1; k < TraceExits; k++) begin
-            resolving[th].pending[k] = 1'b0;
+      if (res_obj_q[th] != null && !flush_thread[th]) begin
+        res_obj_q[th].pending[res_exit_q[th]] = 1'b0;
+        if (res_mispredict_q[th]) begin
+          for (int k = res_exit_q[th] + 1; k < TraceExits; k++) begin
+            res_obj_q[th].pending[k] = 1'b0;
           end
-          resolving[th].open = 1'b0;
+          res_obj_q[th].open = 1'b0;
         end
+      end
+      res_obj_q[th] = resolving[th];
+      if (resolving[th] != null) begin
+        res_exit_q[th]       = int'(res_sent[th].ref_.exit);
+        res_mispredict_q[th] = res_sent[th].mispredict;
       end
     end
 
@@ -872,8 +901,8 @@ module tb_dsc_ckpt;
       // Second repair cycle: merged map and heads, younger checkpoints freed.
       // A walk loads the architectural map and commit heads, then advances
       // the heads over the entries it reads.
-      if (ckpt.restore[th] != (repair_second[th] || walk_second[th]) ||
-          heads.restore[th] != (repair_second[th] || walk_second[th] ||
+      if (ckpt.restore[th] != (repair_now[th] || walk_now[th]) ||
+          heads.restore[th] != (repair_now[th] || walk_now[th] ||
                                 (port_active && port_thread == th))) begin
         fail($sformatf(
              "cycle %0d thread %0d: restore %0d/%0d, model %0d",
@@ -884,14 +913,14 @@ module tb_dsc_ckpt;
              repair_second[th]
              ));
       end
-      if (walk_second[th]) begin
+      if (walk_now[th]) begin
         if (ckpt.restore_map[th] != flush.arch_map[th]) fail("walk: map not from the arch map");
         if (heads.restore_head[th] != walk.commit_head[th])
           fail("walk: heads not the commit heads");
         model_cut(th, walk_branch[th].entry.age);
         walks++;
       end
-      if (repair_second[th]) begin
+      if (repair_now[th]) begin
         check_restore(th, repair_obj[th], repair_exit[th]);
         model_cut(th, repair_age[th]);
         for (int i = live[th].size() - 1; i >= 0; i--) begin
@@ -925,7 +954,6 @@ module tb_dsc_ckpt;
         repair_obj[th]   = resolving[th];
         repair_exit[th]  = int'(res_sent[th].ref_.exit);
         repair_age[th]   = res_sent[th].entry.age;
-        walk_waiting[th] = 1'b0;
         work[th].delete();
       end
       if (walk_request[th]) begin
@@ -936,7 +964,7 @@ module tb_dsc_ckpt;
 
     // Port update; the walk's end frees every checkpoint taken after the branch
     if (start) begin
-      port_active = !kill[pick];
+      port_active = !start_kill[pick];
       port_thread = pick;
       port_served = pick;
       port_head = walk.commit_head[pick];
@@ -975,7 +1003,13 @@ module tb_dsc_ckpt;
       port_head = walk_heads_after(port_head);
     end
     for (int th = 0; th < NumThreads; th++) begin
-      if (walk_request[th]) walk_waiting[th] = 1'b1;
+      if (!(start && pick == th)) begin
+        if (walk_now[th]) begin
+          walk_waiting[th] = 1'b1;
+        end else if (repair_now[th]) begin
+          walk_waiting[th] = 1'b0;
+        end
+      end
       if (flush_thread[th]) begin
         model_flush(th);
       end
@@ -994,7 +1028,7 @@ module tb_dsc_ckpt;
     return h;
   endfunction
 
-  function automatic void check_walk_writes();
+  function automatic void check_walk_writes(bit heads_due);
     for (int i = 0; i < WalkWidth; i++) begin
       bit want = walk.lane_valid[i] && walk.lane[i].valid;
       if (ckpt.walk_write[i].valid != want ||
@@ -1004,7 +1038,8 @@ module tb_dsc_ckpt;
       end
     end
     if (int'(ckpt.walk_thread) != port_thread) fail("walk thread");
-    if (heads.restore_head[port_thread] != walk_heads_after(port_head)) begin
+    // A repair or walk of the walking thread in this cycle restores other heads
+    if (heads_due && heads.restore_head[port_thread] != walk_heads_after(port_head)) begin
       fail($sformatf(
            "cycle %0d: walk heads %0h, model %0h",
            cycle,
