@@ -122,23 +122,28 @@ No.   Failing case                                  Severity  Fix or reason for 
       woken in t+5 by a broadcast carrying it, is             poison, and every matched operand is written  which counts memory consumers announced in
       never matched and is selected in t+6.                   not ready.                                    t+5 and ALU broadcasts in t+5 carrying the
                                                                                                             cancelled bit, against Spike.
-19    With the queue squash in cycle 1, the         High      Thread-wide actions use the filtered lane in  Top-level repair-bound assertion in every
-      correct-path request of cycle 0 meets a full            cycle 0: the resolving thread's request       smt2 suite. Top-level repair and
-      queue and is refused, or its line queues                ready and priority, and the drop of its       repair-bound suites, which count the checked
-      behind the wrong path and reaches R1 in                 queue and of its F1 and F2 lookups. The line  repairs.
-      cycle 3.                                                answering the cycle-0 request passes from F2
-                                                              to R1 in cycle 2.
+19    With the queue drop moved to cycle 1, the     High      The filtered lane of cycle 0 gives the        Top-level repair suite (smt2), every sampled
+      correct-path request of cycle 0 meets a full            resolving thread its request ready and        single trace-exit repair with a held
+      queue and is refused, or its line queues                lookup priority, drops its uop queue and its  checkpoint at 2 cycles. Top-level repair-
+      behind the wrong path and enters R1 in cycle            lookups in F1 and F2, and drops its bundles   bound assertion in every smt2 suite, and the
+      3. A squash in cycle 1 could also drop the              in R1 to D from the select counts. The line   repair and repair-bound suites, which count
+      line after its hit was reported.                        answering the cycle-0 request passes from F2  the checked repairs. Unit tests dsc_tc
+                                                              to the bundle register in cycle 1 and enters  redirect priority and dsc_tsel repairs past
+                                                              R1 in cycle 2.                                dead bundles.
 20    R3 steers a bundle by registered occupancy    High      R3 counts the entries given to the bundle in  Planned: scheduler or dispatch unit test of
       while the bundle in D writes the same free              D as taken until D writes them or the bundle  back-to-back bundles into one nearly full
       entries, so the second bundle overwrites the            is squashed.                                  bank, and with D held.
       first and its thread hangs.
-21    The squash of cycle 1 leaves out the D-stage  Medium    Both are squashed or killed in cycle 1.       Top-level assertion that no LSQ notice of a
-      bundle with its LSQ notices, and the kill of                                                          thread appears in its flush cycle, in every
-      reserved broadcasts misses the one reserved                                                           suite. Top-level cancel-squash suite, which
-      by the cycle-1 grant.                                                                                 counts mispredicts beside a D-stage bundle
-                                                                                                            with LSQ notices, against Spike.
-22    Both threads resolving in one cycle put the   Medium    None without a second lookup port and an R1   Top-level repair-pairs suite, which times
-      second thread's bundle in R1 after cycle 2,             split between threads. It is a missed target  the repair of each thread of a pair at the
-      above the two-cycle repair target.                      for that case and is listed in the known      ports.
-                                                              issues with its figure.
+21    The squash list of cycle 1 left out the       Medium    Both are squashed or killed in cycle 1 by     Top-level assertion that no LSQ notice of a
+      bundle in D with its LSQ allocation notices,            the partial flush, which the ROB shows in     thread appears in its flush cycle, in every
+      and the kill of reserved broadcasts did not             cycle 1 from the registered resolution. A     suite. Top-level cancel-squash suite, which
+      name one reserved by the grant of cycle 1.              wrong-path uop issued in cycle 0 or 1 is      counts mispredicts beside a D-stage bundle
+                                                              dropped by the execution cluster on the       with LSQ notices, and lsq-customer, replay-
+                                                              flush port.                                   branch (smt2) and recovery-random-4, against
+                                                                                                            Spike.
+22    Both threads resolving in one cycle put the   Medium    None. It needs a second lookup port and an    Top-level repair-pairs suite (smt2), which
+      second thread's bundle in R1 after cycle 2,             R1 split between threads. It is a missed      times the repair of each thread of a pair at
+      above the two-cycle repair target.                      target for that case, listed in the known     the ports, and the repair suite, which
+                                                              issues with its figure.                       reports repairs of both threads in one cycle
+                                                                                                            apart from single ones.
 ====  ============================================  ========  ============================================  ============================================
