@@ -1257,12 +1257,12 @@ The proof checks that every commit lane names a held uop of the committing
 thread, that no held uop of that thread is older unless a lower lane commits
 it, that the lanes are in age order, and that no uop commits in the cycle of a
 partial flush that cuts it. A uop that a flush squashes is no longer held, so
-it can never commit. The proof is bounded at a depth of 9 cycles, which is
-meant to take a row through one reuse. After the reset in cycle 0 a bundle
-written in cycle 1 can complete, commit and return its row, and a second
-bundle can take that row and commit from it by cycle 8. That this is the
-shortest such trace is not yet shown, because the proof does not finish
-(Dschubba-SMT Verification Plan, section 10.5).
+it can never commit. The proof is bounded at a depth of 6 cycles. A row's
+reuse needs 9: after the reset in cycle 0 a bundle written in cycle 1 can
+complete, commit and return its row, and a second bundle can take that row and
+commit from it by cycle 8. The proof at 9 cycles does not finish, so the reuse
+of a row is checked in simulation only (Dschubba-SMT Verification Plan,
+section 10.5).
 
 ==========
 12 Targets
