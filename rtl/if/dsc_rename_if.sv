@@ -14,6 +14,12 @@ interface dsc_rename_if;
   logic [BundleWidth-1:0]        block_start;
   logic [BundleWidth-1:0]        block_end;
 
+  // Bundle that reaches dispatch next cycle, for the bank steering in R3
+  logic                          next_valid;
+  thread_t                       next_thread;
+  logic [BundleWidth-1:0]        next_lane_valid;
+  fu_e [BundleWidth-1:0]         next_fu;
+
   modport rat(
       output valid,
       output thread,
@@ -22,7 +28,11 @@ interface dsc_rename_if;
       output lane_valid,
       output lane,
       output block_start,
-      output block_end
+      output block_end,
+      output next_valid,
+      output next_thread,
+      output next_lane_valid,
+      output next_fu
   );
 
   modport disp(
@@ -33,6 +43,10 @@ interface dsc_rename_if;
       input lane_valid,
       input lane,
       input block_start,
-      input block_end
+      input block_end,
+      input next_valid,
+      input next_thread,
+      input next_lane_valid,
+      input next_fu
   );
 endinterface

@@ -10,6 +10,15 @@ interface dsc_sched_if;
   logic [BundleWidth-1:0][1:0]                   bank;
   sched_write_t [BundleWidth-1:0]                entry;
 
+  // Port buses that woke each source in the write cycle, whose poison follows a cycle later
+  logic [BundleWidth-1:0][NumSrcs-1:0][NumIssuePorts-1:0] src_bus;
+
+  // Lanes of the bundle in R3, which the banks place among their free entries: those of a
+  // fixed bank, the ALU lanes, and the number of ALU lanes that go to bank 0 (one-hot)
+  logic [NumBanks-1:0][BundleWidth-1:0]          next_fixed;
+  logic [BundleWidth-1:0]                        next_alu;
+  logic [BundleWidth:0]                          next_split;
+
   // Entries held per bank and thread
   logic [NumBanks-1:0][NumThreads-1:0][BankIndexWidth-1:0] count;
 
@@ -17,6 +26,10 @@ interface dsc_sched_if;
       output valid,
       output bank,
       output entry,
+      output src_bus,
+      output next_fixed,
+      output next_alu,
+      output next_split,
       input  count
   );
 
@@ -24,6 +37,10 @@ interface dsc_sched_if;
       input  valid,
       input  bank,
       input  entry,
+      input  src_bus,
+      input  next_fixed,
+      input  next_alu,
+      input  next_split,
       output count
   );
 endinterface

@@ -55,6 +55,45 @@ module dsc_rename
       .avail   (avail)
   );
 
+  // ===========================================================================
+  // Bundle ahead of dispatch
+  // ===========================================================================
+
+  // Dispatch steers a bundle to the banks in its R3 cycle, so the lane classes are kept here
+  // beside R2, with the same squash as R1 and R2
+  logic                   ahead_valid_q;
+  thread_t                ahead_thread_q;
+  logic [BundleWidth-1:0] ahead_lane_q;
+  fu_e  [BundleWidth-1:0] ahead_fu_q;
+  logic                   enter;
+
+  assign enter = rst_n && bundle.valid && !flush.valid[bundle.thread]
+      && !ckpt_link.hold[bundle.thread];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_valid_q <= 1'b0;
+    end else begin
+      ahead_valid_q <= enter;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enter) begin
+      ahead_thread_q <= bundle.thread;
+      for (int l = 0; l < BundleWidth; l++) begin
+        ahead_lane_q[l] <= bundle.lane[l].valid;
+        ahead_fu_q[l]   <= bundle.lane[l].uop.fu;
+      end
+    end
+  end
+
+  assign rename.next_valid = rst_n && ahead_valid_q && !flush.valid[ahead_thread_q]
+      && !ckpt_link.hold[ahead_thread_q];
+  assign rename.next_thread = ahead_thread_q;
+  assign rename.next_lane_valid = ahead_lane_q;
+  assign rename.next_fu = ahead_fu_q;
+
   dsc_ckpt u_ckpt (
       .clk    (clk),
       .rst_n  (rst_n),

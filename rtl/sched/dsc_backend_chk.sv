@@ -1,5 +1,5 @@
 // =============================================================================
-// dsc_backend_chk.sv : resolution timing against branch select
+// dsc_backend_chk.sv : resolution timing and dispatch bus reads
 // =============================================================================
 
 module dsc_backend_chk
@@ -11,7 +11,12 @@ module dsc_backend_chk
     input logic     [NumIssuePorts-1:0] iss_valid,
     input issue_t   [NumIssuePorts-1:0] iss,
     input logic     [   NumThreads-1:0] res_valid,
-    input resolve_t [   NumThreads-1:0] res
+    input resolve_t [   NumThreads-1:0] res,
+
+    // Dispatch writes and the port buses that woke their sources
+    input logic         [BundleWidth-1:0]                                  write_valid,
+    input sched_write_t [BundleWidth-1:0]                                  write_entry,
+    input logic         [BundleWidth-1:0][NumSrcs-1:0][NumIssuePorts-1:0] write_bus
 );
 
   // Control transfers issue on I3 only
@@ -50,13 +55,31 @@ module dsc_backend_chk
     else $error("resolution of thread %0d earlier than the minimum latency", thread);
   end
 
+  // ===========================================================================
+  // Dispatch meeting a broadcast
+  // ===========================================================================
+
+  // Dispatch writes the table poison beside a bus hit, which holds only while a tag on a
+  // bus is busy in the table
+  for (genvar lane = 0; lane < BundleWidth; lane++) begin : g_lane
+    for (genvar s = 0; s < NumSrcs; s++) begin : g_src
+      a_bus_read_clean :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          write_valid[lane] && write_bus[lane][s] != '0 |-> write_entry[lane].src_poison[s] == '0)
+      else $error("lane %0d source %0d met a bus while its tag was ready with poison", lane, s);
+    end
+  end
+
 endmodule
 
 bind dsc_backend dsc_backend_chk u_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .iss_valid(iss_valid),
-    .iss      (iss),
-    .res_valid(res_valid),
-    .res      (res)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .iss_valid  (iss_valid),
+    .iss        (iss),
+    .res_valid  (res_valid),
+    .res        (res),
+    .write_valid(sched_if.valid),
+    .write_entry(sched_if.entry),
+    .write_bus  (sched_if.src_bus)
 );

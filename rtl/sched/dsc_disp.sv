@@ -183,23 +183,41 @@ module dsc_disp
   // Bank steering
   // ===========================================================================
 
+  // The bundle in R3 is steered from registered occupancy, with the bundle in D counted as
+  // held, so that D only writes. The lanes of the bundle in D in banks 0 and 1 are kept
+  // for that count.
+  logic    [            1:0][               2:0] held_lanes_q;
+  thread_t                                         held_thread_q;
+  logic    [  BundleWidth-1:0][               1:0] lane_bank_q;
+
   logic [         1:0][BankIndexWidth:0]                     bank_used;
   logic [NumBanks-1:0][  NumThreads-1:0][BankIndexWidth-1:0] bank_room;
+  logic [         1:0][  NumThreads-1:0][BankIndexWidth-1:0] steer_count;
+  logic [         1:0][BankIndexWidth-1:0]                   steer_room;
 
   // A thread can take what the other thread leaves, less that thread's unused share
+  function automatic logic [BankIndexWidth-1:0] room_of(logic [BankIndexWidth-1:0] own,
+                                                        logic [BankIndexWidth-1:0] other);
+    logic [BankIndexWidth-1:0] kept;
+    kept = (other > BankIndexWidth'(BankShare)) ? other : BankIndexWidth'(BankShare);
+    return BankIndexWidth'(BankEntries) - own - kept;
+  endfunction
+
   always_comb begin
-    for (int bank = 0; bank < 2; bank++) begin
-      bank_used[bank] = (BankIndexWidth + 1)'(sched_if.count[bank][0])
-          + (BankIndexWidth + 1)'(sched_if.count[bank][1]);
-    end
     for (int bank = 0; bank < NumBanks; bank++) begin
       for (int t = 0; t < NumThreads; t++) begin
-        logic [BankIndexWidth-1:0] other;
-        logic [BankIndexWidth-1:0] kept;
-        other = sched_if.count[bank][1-t];
-        kept = (other > BankIndexWidth'(BankShare)) ? other : BankIndexWidth'(BankShare);
-        bank_room[bank][t] = BankIndexWidth'(BankEntries) - sched_if.count[bank][t] - kept;
+        bank_room[bank][t] = room_of(sched_if.count[bank][t], sched_if.count[bank][1-t]);
       end
+    end
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int t = 0; t < NumThreads; t++) begin
+        steer_count[bank][t] = sched_if.count[bank][t]
+            + ((held_thread_q == thread_t'(t)) ? BankIndexWidth'(held_lanes_q[bank]) : '0);
+      end
+      steer_room[bank] = room_of(steer_count[bank][rename_if.next_thread],
+                                 steer_count[bank][1-rename_if.next_thread]);
+      bank_used[bank] = (BankIndexWidth + 1)'(steer_count[bank][0])
+          + (BankIndexWidth + 1)'(steer_count[bank][1]);
     end
   end
 
@@ -210,8 +228,6 @@ module dsc_disp
     SteerFixed
   } steer_e;
 
-  // Steering counts the bundle's lanes without the bundle valid and the flush, which only
-  // gate the writes, so that neither reaches the bank choice
   logic   [BundleWidth-1:0]      lane_present;
   steer_e [BundleWidth-1:0]      steer;
   logic   [BundleWidth-1:0][1:0] lane_bank;
@@ -224,8 +240,8 @@ module dsc_disp
     bank0_count = '0;
     bank1_count = '0;
     for (int lane = 0; lane < BundleWidth; lane++) begin
-      lane_present[lane] = rename_if.lane_valid[lane];
-      case (rename_if.lane[lane].uop.fu)
+      lane_present[lane] = rename_if.next_lane_valid[lane];
+      case (rename_if.next_fu[lane])
         FuAlu:                             steer[lane] = SteerAlu;
         FuMul, FuDiv:                      steer[lane] = SteerBank0;
         FuBr, FuJal, FuJalr, FuCsr, FuSys: steer[lane] = SteerBank1;
@@ -261,34 +277,78 @@ module dsc_disp
       skew = -8'(BalanceLimit);
     end
     used_skew = 6'(skew);
-    room0 = (bank_room[0][thread] > BankIndexWidth'(BundleWidth)) ? 3'(BundleWidth)
-        : 3'(bank_room[0][thread]);
-    room1 = (bank_room[1][thread] > BankIndexWidth'(BundleWidth)) ? 3'(BundleWidth)
-        : 3'(bank_room[1][thread]);
+    room0 = (steer_room[0] > BankIndexWidth'(BundleWidth)) ? 3'(BundleWidth) : 3'(steer_room[0]);
+    room1 = (steer_room[1] > BankIndexWidth'(BundleWidth)) ? 3'(BundleWidth) : 3'(steer_room[1]);
   end
 
-  logic signed [5:0] balance;
-  logic signed [5:0] alu_low;
-  logic signed [5:0] alu_high;
-  logic signed [5:0] alu_to_bank0;
+  // The split is worked out from the registered terms for every count of the bundle's ALU,
+  // bank 0 and bank 1 lanes, and the counts of the bundle in R3 only pick one. The bundle
+  // comes late in its cycle, and the arithmetic would not fit behind it.
+  function automatic logic signed [5:0] split_of(logic [2:0] alu, logic [2:0] fixed0,
+                                                 logic [2:0] fixed1, logic signed [5:0] skew,
+                                                 logic [2:0] free0, logic [2:0] free1);
+    logic signed [5:0] balance;
+    logic signed [5:0] low;
+    logic signed [5:0] high;
+    logic signed [5:0] split;
+    balance = (skew + $signed(6'(fixed1)) - $signed(6'(fixed0)) + $signed(6'(alu))) >>> 1;
+    high = $signed(6'(free0)) - $signed(6'(fixed0));
+    if (high > $signed(6'(alu))) begin
+      high = 6'(alu);
+    end
+    low = $signed(6'(alu)) - ($signed(6'(free1)) - $signed(6'(fixed1)));
+    if (low < 0) begin
+      low = '0;
+    end
+    split = balance;
+    if (split > high) begin
+      split = high;
+    end
+    if (split < low) begin
+      split = low;
+    end
+    return split;
+  endfunction
+
+  logic [BundleWidth:0][BundleWidth:0][BundleWidth:0][BundleWidth:0] split_table;
+  logic [BundleWidth:0]                                              alu_onehot;
+  logic [BundleWidth:0]                                              bank0_onehot;
+  logic [BundleWidth:0]                                              bank1_onehot;
+  logic [BundleWidth:0]                                              split_onehot;
+  logic signed [5:0]                                                 alu_to_bank0;
 
   always_comb begin
-    balance = (used_skew + $signed(6'(bank1_count)) - $signed(6'(bank0_count)) +
-               $signed(6'(alu_count))) >>> 1;
-    alu_high = $signed(6'(room0)) - $signed(6'(bank0_count));
-    if (alu_high > $signed(6'(alu_count))) begin
-      alu_high = 6'(alu_count);
+    split_table = '0;
+    for (int alu = 0; alu <= BundleWidth; alu++) begin
+      for (int fixed0 = 0; fixed0 <= BundleWidth - alu; fixed0++) begin
+        for (int fixed1 = 0; fixed1 <= BundleWidth - alu - fixed0; fixed1++) begin
+          for (int k = 0; k <= BundleWidth; k++) begin
+            split_table[alu][fixed0][fixed1][k] =
+                split_of(3'(alu), 3'(fixed0), 3'(fixed1), used_skew, room0, room1) == 6'(k);
+          end
+        end
+      end
     end
-    alu_low = $signed(6'(alu_count)) - ($signed(6'(room1)) - $signed(6'(bank1_count)));
-    if (alu_low < 0) begin
-      alu_low = '0;
+    for (int n = 0; n <= BundleWidth; n++) begin
+      alu_onehot[n]   = alu_count == 3'(n);
+      bank0_onehot[n] = bank0_count == 3'(n);
+      bank1_onehot[n] = bank1_count == 3'(n);
     end
-    alu_to_bank0 = balance;
-    if (alu_to_bank0 > alu_high) begin
-      alu_to_bank0 = alu_high;
+    split_onehot = '0;
+    for (int alu = 0; alu <= BundleWidth; alu++) begin
+      for (int fixed0 = 0; fixed0 <= BundleWidth; fixed0++) begin
+        for (int fixed1 = 0; fixed1 <= BundleWidth; fixed1++) begin
+          if (alu_onehot[alu] && bank0_onehot[fixed0] && bank1_onehot[fixed1]) begin
+            split_onehot = split_onehot | split_table[alu][fixed0][fixed1];
+          end
+        end
+      end
     end
-    if (alu_to_bank0 < alu_low) begin
-      alu_to_bank0 = alu_low;
+    alu_to_bank0 = '0;
+    for (int k = 0; k <= BundleWidth; k++) begin
+      if (split_onehot[k]) begin
+        alu_to_bank0 = 6'(k);
+      end
     end
   end
 
@@ -296,7 +356,7 @@ module dsc_disp
     logic [2:0] alu_rank;
     alu_rank = '0;
     for (int lane = 0; lane < BundleWidth; lane++) begin
-      case (rename_if.lane[lane].uop.fu)
+      case (rename_if.next_fu[lane])
         FuLoad, FuStore, FuAmo: lane_bank[lane] = 2'd2;
         FuFpu, FuFdiv:          lane_bank[lane] = 2'd3;
         default:                lane_bank[lane] = (steer[lane] == SteerBank0) ? 2'd0 : 2'd1;
@@ -308,6 +368,42 @@ module dsc_disp
         end
       end
     end
+  end
+
+  // The banks place the lanes among their free entries in the same cycle. Each bank works out
+  // its places for every possible split of the ALU lanes early, and the split only picks one.
+  logic [2:0] fixed0_count;
+  logic [2:0] fixed1_count;
+
+  always_comb begin
+    fixed0_count = '0;
+    fixed1_count = '0;
+    for (int lane = 0; lane < BundleWidth; lane++) begin
+      logic present;
+      present = rename_if.next_valid && lane_present[lane];
+      sched_if.next_alu[lane] = present && steer[lane] == SteerAlu;
+      for (int bank = 0; bank < NumBanks; bank++) begin
+        sched_if.next_fixed[bank][lane] = present && steer[lane] != SteerAlu
+            && lane_bank[lane] == 2'(bank);
+      end
+      fixed0_count = fixed0_count + 3'(present && steer[lane] == SteerBank0);
+      fixed1_count = fixed1_count + 3'(present && steer[lane] == SteerBank1);
+    end
+    sched_if.next_split = split_onehot;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_lanes_q <= '0;
+    end else begin
+      held_lanes_q[0] <= rename_if.next_valid ? fixed0_count + 3'(alu_to_bank0) : '0;
+      held_lanes_q[1] <= rename_if.next_valid ? fixed1_count + alu_count - 3'(alu_to_bank0) : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_thread_q <= rename_if.next_thread;
+    lane_bank_q   <= lane_bank;
   end
 
   // ===========================================================================
@@ -336,6 +432,7 @@ module dsc_disp
       .read_tag      (read_tag),
       .read_ready    (read_ready),
       .read_poison   (read_poison),
+      .read_bus      (sched_if.src_bus),
       .busy_valid    (busy_valid),
       .lane_dst_valid(lane_dst_valid),
       .busy_tag      (busy_tag),
@@ -353,7 +450,7 @@ module dsc_disp
   always_comb begin
     for (int lane = 0; lane < BundleWidth; lane++) begin
       sched_if.valid[lane]                  = lane_fire[lane];
-      sched_if.bank[lane]                   = lane_bank[lane];
+      sched_if.bank[lane]                   = lane_bank_q[lane];
       sched_if.entry[lane].payload          = '0;
       sched_if.entry[lane].payload.thread   = thread;
       sched_if.entry[lane].payload.rob_id   = lane_rob_id[lane];

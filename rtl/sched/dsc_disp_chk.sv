@@ -11,6 +11,9 @@ module dsc_disp_chk
     input logic                                                           bundle_valid,
     input thread_t                                                        thread,
     input logic    [BundleWidth-1:0]                                      lane_valid,
+    input logic                                                           next_valid,
+    input thread_t                                                        next_thread,
+    input logic    [BundleWidth-1:0]                                      next_lane_valid,
     input logic                                                           fire,
     input logic    [            2:0]                                      lane_count,
     input logic    [            2:0]                                      tail_free,
@@ -40,6 +43,13 @@ module dsc_disp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       bundle_valid |-> (lane_valid & (lane_valid + 1'b1)) == '0)
   else $error("bundle lanes are not packed from lane 0");
+
+  // The banks placed the bundle's lanes in R3, so rename must have announced it there
+  a_bundle_announced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bundle_valid |-> $past(next_valid) && $past(next_thread) == thread
+      && $past(next_lane_valid) == lane_valid)
+  else $error("bundle in D was not announced in R3");
 
   a_flushed_bundle_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -130,6 +140,9 @@ bind dsc_disp dsc_disp_chk u_chk (
     .bundle_valid   (rename_if.valid),
     .thread         (thread),
     .lane_valid     (rename_if.lane_valid),
+    .next_valid     (rename_if.next_valid),
+    .next_thread    (rename_if.next_thread),
+    .next_lane_valid(rename_if.next_lane_valid),
     .fire           (fire),
     .lane_count     (lane_count),
     .tail_free      (tail_free),

@@ -12,6 +12,7 @@ module dsc_disp_ready
     input  ptag_ref_t [BundleWidth-1:0][NumSrcs-1:0] read_tag,
     output logic      [BundleWidth-1:0][NumSrcs-1:0] read_ready,
     output poison_t   [BundleWidth-1:0][NumSrcs-1:0] read_poison,
+    output logic      [BundleWidth-1:0][NumSrcs-1:0][NumIssuePorts-1:0] read_bus,
 
     // Destinations of the bundle in D, busy from the next cycle if it fires
     input logic  [BundleWidth-1:0] busy_valid,
@@ -91,14 +92,15 @@ module dsc_disp_ready
   // ===========================================================================
 
   // Older lanes of the bundle first, then this cycle's buses, then the table. The lanes are
-  // compared without the bundle's fire, which matters only to the writes.
+  // compared without the bundle's fire, which matters only to the writes. A source woken by a
+  // port bus is written ready with no poison, and the bank takes the bus poison a cycle later
+  // as for a waiting operand, which keeps the select's bus poison out of the write.
   always_comb begin
     for (int lane = 0; lane < BundleWidth; lane++) begin
       for (int s = 0; s < NumSrcs; s++) begin
-        logic    [8:0] index;
-        logic          producer_in_bundle;
-        logic          on_bus;
-        poison_t       bus_poison;
+        logic [8:0] index;
+        logic       producer_in_bundle;
+        logic       on_bus;
         index = tag_index(read_tag[lane][s].tag);
         producer_in_bundle = 1'b0;
         for (int older = 0; older < lane; older++) begin
@@ -106,28 +108,29 @@ module dsc_disp_ready
             producer_in_bundle = 1'b1;
           end
         end
-        on_bus     = 1'b0;
-        bus_poison = '0;
+        on_bus = 1'b0;
+        read_bus[lane][s] = '0;
         for (int b = 0; b < NumWakeBuses; b++) begin
           if (wake_valid[b] && wake_tag[b] == read_tag[lane][s].tag) begin
-            on_bus     = 1'b1;
-            bus_poison = wake_poison[b];
+            on_bus = 1'b1;
+            if (b < NumIssuePorts) begin
+              read_bus[lane][s][b] = 1'b1;
+            end
           end
         end
-        if (!read_tag[lane][s].valid) begin
-          read_ready[lane][s]  = 1'b1;
+        if (!read_tag[lane][s].valid || producer_in_bundle) begin
+          read_bus[lane][s] = '0;
+        end
+        // The table poison is taken whether or not a bus hits, which keeps the late bus compare
+        // to the ready bit. A tag on a bus is busy in the table, so its table poison is zero.
+        if (!read_tag[lane][s].valid || producer_in_bundle) begin
+          read_ready[lane][s]  = !read_tag[lane][s].valid;
           read_poison[lane][s] = '0;
-        end else if (producer_in_bundle) begin
-          read_ready[lane][s]  = 1'b0;
-          read_poison[lane][s] = '0;
-        end else if (on_bus) begin
-          read_ready[lane][s]  = 1'b1;
-          read_poison[lane][s] = bus_poison;
         end else if (ready_q[index] && !(|(poison_q[index] & cancel))) begin
           read_ready[lane][s]  = 1'b1;
           read_poison[lane][s] = poison_q[index] & ~clear;
         end else begin
-          read_ready[lane][s]  = 1'b0;
+          read_ready[lane][s]  = on_bus;
           read_poison[lane][s] = '0;
         end
       end

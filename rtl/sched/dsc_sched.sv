@@ -62,6 +62,8 @@ module dsc_sched
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     localparam int Ports = bank_ports(bank);
 
+    logic       [  BundleWidth:0][BundleWidth-1:0]   ahead_option;
+    logic       [  BundleWidth:0]                    ahead_pick;
     logic       [BundleWidth-1:0]                    write_valid;
     logic       [            2:0][NumLatClasses-1:0] busy;
     // Only bank 2 has a third port, so the others leave it unread
@@ -72,7 +74,24 @@ module dsc_sched
     lat_class_e [            2:0]                    issue_class;
     // verilator lint_on UNUSEDSIGNAL
 
+    // Lanes of the bundle in R3 for each number k of ALU lanes in bank 0, which takes the
+    // first k of them and bank 1 the rest
     always_comb begin
+      for (int k = 0; k <= BundleWidth; k++) begin
+        logic [2:0] alu_before;
+        alu_before = '0;
+        for (int w = 0; w < BundleWidth; w++) begin
+          ahead_option[k][w] = sched_if.next_fixed[bank][w];
+          if (bank == 0) begin
+            ahead_option[k][w] = ahead_option[k][w] || (sched_if.next_alu[w] && alu_before < 3'(k));
+          end
+          if (bank == 1) begin
+            ahead_option[k][w] = ahead_option[k][w] || (sched_if.next_alu[w] && alu_before >= 3'(k));
+          end
+          alu_before = alu_before + 3'(sched_if.next_alu[w]);
+        end
+      end
+      ahead_pick = (bank < 2) ? sched_if.next_split : (BundleWidth + 1)'(1);
       for (int w = 0; w < BundleWidth; w++) begin
         write_valid[w] = sched_if.valid[w] && sched_if.bank[w] == 2'(bank);
       end
@@ -86,10 +105,14 @@ module dsc_sched
         .clk          (clk),
         .rst_n        (rst_n),
         .bank         (2'(bank)),
+        .ahead_option (ahead_option),
+        .ahead_pick   (ahead_pick),
         .write_valid  (write_valid),
         .write_entry  (sched_if.entry),
+        .write_bus    (sched_if.src_bus),
         .wake_valid   (bus_valid),
         .wake_tag     (bus_tag),
+        .wake_poison  (bus_poison[NumIssuePorts-1:0]),
         .wake_poison_q(bus_poison_q),
         .clear_next   (poison_if.clear_next),
         .cancel_next  (poison_if.cancel_next),

@@ -13,13 +13,18 @@ module dsc_sched_bank
     // Bank number, a constant of the instance
     input logic [1:0] bank,
 
-    // Dispatch writes steered to this bank
-    input logic         [BundleWidth-1:0] write_valid,
-    input sched_write_t [BundleWidth-1:0] write_entry,
+    // Lanes of the bundle in R3 for each split of its ALU lanes, the split, and the writes of
+    // the bundle in D
+    input logic         [  BundleWidth:0][BundleWidth-1:0]                 ahead_option,
+    input logic         [  BundleWidth:0]                                  ahead_pick,
+    input logic         [BundleWidth-1:0]                                  write_valid,
+    input sched_write_t [BundleWidth-1:0]                                  write_entry,
+    input logic         [BundleWidth-1:0][NumSrcs-1:0][NumIssuePorts-1:0] write_bus,
 
-    // Wake buses, and the port buses' poison of the previous cycle
+    // Wake buses, and the port buses' poison of this and the previous cycle
     input logic    [ NumWakeBuses-1:0] wake_valid,
     input ptag_t   [ NumWakeBuses-1:0] wake_tag,
+    input poison_t [NumIssuePorts-1:0] wake_poison,
     input poison_t [NumIssuePorts-1:0] wake_poison_q,
 
     // Poison masks and demotion of the next cycle, and load bits
@@ -86,10 +91,11 @@ module dsc_sched_bank
   // ===========================================================================
 
   logic [Entries-1:0] valid_q;
+  logic [Entries-1:0] given_q;
   logic               bank_enable;
   logic               bank_clk;
 
-  assign bank_enable  = !rst_n || (|valid_q) || (|write_valid);
+  assign bank_enable  = !rst_n || (|valid_q) || (|given_q) || (|ahead_option);
 
   assign clock_enable = bank_enable;
 
@@ -104,22 +110,23 @@ module dsc_sched_bank
   // Write slots and age order
   // ===========================================================================
 
-  logic [    Entries-1:0][BundleWidth-1:0] rank_hit;
-  logic [BundleWidth-1:0][BundleWidth-1:0] rank_lane;
-  logic [    Entries-1:0]                  written;
-  logic [    Entries-1:0][    Entries-1:0] older_q;
+  logic [Entries-1:0][BundleWidth-1:0] entry_lane_q;
+  logic [Entries-1:0]                  written;
+  logic [Entries-1:0][    Entries-1:0] older_q;
 
   dsc_sched_slot #(
       .Entries(Entries)
   ) u_slot (
-      .clk        (bank_clk),
-      .rst_n      (rst_n),
-      .valid_q    (valid_q),
-      .write_valid(write_valid),
-      .rank_hit   (rank_hit),
-      .rank_lane  (rank_lane),
-      .written    (written),
-      .older_q    (older_q)
+      .clk         (bank_clk),
+      .rst_n       (rst_n),
+      .valid_q     (valid_q),
+      .ahead_option(ahead_option),
+      .ahead_pick  (ahead_pick),
+      .write_valid (write_valid),
+      .entry_lane_q(entry_lane_q),
+      .given_q     (given_q),
+      .written     (written),
+      .older_q     (older_q)
   );
 
   // ===========================================================================
@@ -151,30 +158,22 @@ module dsc_sched_bank
     end
   end
 
-  // Writes are gathered by rank first, so that each entry picks with its own rank bits
-  sched_write_t [BundleWidth-1:0] rank_write;
-  sched_entry_t [BundleWidth-1:0] rank_payload;
-  sched_write_t [    Entries-1:0] entry_write;
-  sched_entry_t [    Entries-1:0] entry_payload;
-  sched_entry_t [    Entries-1:0] payload_q;
+  // Each entry given to the bundle in D picks its lane from a flop of R3
+  sched_write_t [Entries-1:0]                                  entry_write;
+  sched_entry_t [Entries-1:0]                                  entry_payload;
+  logic         [Entries-1:0][NumSrcs-1:0][NumIssuePorts-1:0] entry_bus;
+  sched_entry_t [Entries-1:0]                                  payload_q;
 
   always_comb begin
-    for (int r = 0; r < BundleWidth; r++) begin
-      rank_write[r]   = '0;
-      rank_payload[r] = '0;
-      for (int w = 0; w < BundleWidth; w++) begin
-        rank_write[r] = rank_write[r] | ({$bits(sched_write_t) {rank_lane[r][w]}} & write_entry[w]);
-        rank_payload[r] = rank_payload[r] |
-            ({$bits(sched_entry_t) {rank_lane[r][w]}} & lane_payload[w]);
-      end
-    end
     for (int e = 0; e < Entries; e++) begin
       entry_write[e]   = '0;
       entry_payload[e] = '0;
-      for (int r = 0; r < BundleWidth; r++) begin
-        entry_write[e] = entry_write[e] | ({$bits(sched_write_t) {rank_hit[e][r]}} & rank_write[r]);
+      entry_bus[e]     = '0;
+      for (int w = 0; w < BundleWidth; w++) begin
+        entry_write[e] = entry_write[e] | ({$bits(sched_write_t) {entry_lane_q[e][w]}} & write_entry[w]);
         entry_payload[e] = entry_payload[e] |
-            ({$bits(sched_entry_t) {rank_hit[e][r]}} & rank_payload[r]);
+            ({$bits(sched_entry_t) {entry_lane_q[e][w]}} & lane_payload[w]);
+        entry_bus[e] = entry_bus[e] | ({NumSrcs * NumIssuePorts{entry_lane_q[e][w]}} & write_bus[w]);
       end
     end
   end
@@ -283,11 +282,13 @@ module dsc_sched_bank
       .dst_tag      (dst_tag),
       .written      (written),
       .entry_write  (entry_write),
+      .entry_bus    (entry_bus),
       .wake_valid   (wake_valid),
       .wake_tag     (wake_tag),
+      .wake_poison  (wake_poison),
       .wake_poison_q(wake_poison_q),
       .clear        (clear),
-      .cancel       (cancel),
+      .cancel_next  (cancel_next),
       .ready_q      (ready_q),
       .poison_q     (poison_q),
       .all_ready    (all_ready),
@@ -310,7 +311,6 @@ module dsc_sched_bank
       .replay_now  (replay_now),
       .all_ready   (all_ready),
       .serial_ok   (serial_ok),
-      .cancel_hit  (cancel_hit),
       .squash      (squash),
       .demoted     (demoted),
       .older_q     (older_q),

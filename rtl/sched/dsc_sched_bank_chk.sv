@@ -42,9 +42,11 @@ module dsc_sched_bank_chk
 
     // Power
     input logic                                                           clock_enable,
+    input logic         [  BundleWidth:0][BundleWidth-1:0]                ahead_option,
+    input logic         [  BundleWidth:0]                                 ahead_pick,
     input logic         [BundleWidth-1:0]                                 write_valid,
+    input logic         [    Entries-1:0]                                 given_q,
     input logic         [    Entries-1:0][NumSrcs-1:0]                    compare_enable,
-    input logic         [    Entries-1:0][NumSrcs-1:0]                    operand_cancel,
     input logic         [    Entries-1:0][NumSrcs-1:0][NumIssuePorts-1:0] catch_q,
     input sched_entry_t [    Entries-1:0]                                 payload_q
 );
@@ -75,14 +77,42 @@ module dsc_sched_bank_chk
   for (genvar port = 0; port < 3; port++) begin : g_wake
     a_issue_wake :
     assert property (@(posedge clk) disable iff (!rst_n)
-        issue_wake[port] == (issue_valid[port] && issue_class[port] == LatClassAlu
+        issue_wake[port] == (grant[port] != '0 && issue_class[port] == LatClassAlu
         && issue[port].dst_tag.valid))
     else $error("port %0d bus valid differs from its selected uop", port);
+
+    a_issue_granted :
+    assert property (@(posedge clk) disable iff (!rst_n) issue_valid[port] |-> grant[port] != '0)
+    else $error("port %0d issued without a grant", port);
   end
 
   a_write_free :
   assert property (@(posedge clk) disable iff (!rst_n) (written & valid_q) == '0)
   else $error("write into a valid entry");
+
+  // Every lane steered here in R3 was given an entry, so every write of D lands
+  logic [BundleWidth-1:0] ahead_lanes;
+
+  always_comb begin
+    ahead_lanes = '0;
+    for (int k = 0; k <= BundleWidth; k++) begin
+      ahead_lanes = ahead_lanes | ({BundleWidth{ahead_pick[k]}} & ahead_option[k]);
+    end
+  end
+
+  a_ahead_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_option == '0 || $onehot(ahead_pick))
+  else $error("split of the bundle in R3 is not one-hot");
+
+  a_ahead_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(ahead_lanes) <= $countones(~valid_q & ~given_q))
+  else $error("bundle in R3 has more lanes for the bank than free entries");
+
+  a_write_placed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $countones(written) == $countones(write_valid))
+  else $error("a write of D found no entry given to it in R3");
 
   // ===========================================================================
   // Occupancy
@@ -124,15 +154,14 @@ module dsc_sched_bank_chk
       else $error("waiting operand %0d source %0d holds poison", e, s);
 
       a_compare_waiting_operand :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          compare_enable[e][s] |-> !ready_q[e][s] || operand_cancel[e][s])
+      assert property (@(posedge clk) disable iff (!rst_n) compare_enable[e][s] |-> !ready_q[e][s])
       else $error("comparator of ready operand %0d source %0d enabled", e, s);
     end
   end
 
   a_idle_bank_gated :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_q == '0 && write_valid == '0 |-> !clock_enable)
+      valid_q == '0 && given_q == '0 && ahead_option == '0 |-> !clock_enable)
   else $error("bank with no entry and no write has its clock enabled");
 
   a_gated_bank_holds :
@@ -187,9 +216,11 @@ module dsc_sched_bank_chk
   // ===========================================================================
 
   for (genvar e = 0; e < Entries; e++) begin : g_entry
+    // A cancel clears the matched poison a cycle before it returns the entry to waiting
     a_held_has_poison :
     assert property (@(posedge clk) disable iff (!rst_n)
-        valid_q[e] && issued_q[e] |-> own_valid_q[e] || fill_q[e] || poison_union[e] != '0)
+        valid_q[e] && issued_q[e] && !cancel_hit[e]
+        |-> own_valid_q[e] || fill_q[e] || poison_union[e] != '0)
     else $error("entry %0d held after select with no poison pending", e);
 
     a_no_cancelled_select :
@@ -308,9 +339,11 @@ bind dsc_sched_bank dsc_sched_bank_chk #(
     .ready_q       (ready_q),
     .poison_q      (poison_q),
     .clock_enable  (bank_enable),
+    .ahead_option  (ahead_option),
+    .ahead_pick    (ahead_pick),
     .write_valid   (write_valid),
+    .given_q       (given_q),
     .compare_enable(u_operand.compare_enable),
-    .operand_cancel(u_operand.operand_cancel),
     .catch_q       (u_operand.catch_q),
     .payload_q     (payload_q)
 );

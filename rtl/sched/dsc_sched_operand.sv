@@ -14,16 +14,19 @@ module dsc_sched_operand
     input ptag_ref_t [Entries-1:0][NumSrcs-1:0] src_tag,
     input ptag_ref_t [Entries-1:0]              dst_tag,
 
-    // Dispatch writes
-    input logic         [Entries-1:0] written,
-    input sched_write_t [Entries-1:0] entry_write,
+    // Dispatch writes, with the port buses that woke each source in the write cycle
+    input logic         [Entries-1:0]                                  written,
+    input sched_write_t [Entries-1:0]                                  entry_write,
+    input logic         [Entries-1:0][NumSrcs-1:0][NumIssuePorts-1:0] entry_bus,
 
-    // Wake buses, the port buses' poison of the previous cycle, and the masks of this cycle
+    // Wake buses, the port buses' poison of this and the previous cycle, this cycle's clear
+    // and the cancel of the next cycle
     input logic    [ NumWakeBuses-1:0] wake_valid,
     input ptag_t   [ NumWakeBuses-1:0] wake_tag,
+    input poison_t [NumIssuePorts-1:0] wake_poison,
     input poison_t [NumIssuePorts-1:0] wake_poison_q,
     input poison_t                     clear,
-    input poison_t                     cancel,
+    input poison_t                     cancel_next,
 
     output logic    [Entries-1:0][NumSrcs-1:0] ready_q,
     output poison_t [Entries-1:0][NumSrcs-1:0] poison_q,
@@ -40,14 +43,10 @@ module dsc_sched_operand
   // An operand woken by a port bus is ready at once, but the bus poison is merged into
   // its poison register a cycle later. This keeps the bus poison out of the wakeup and
   // select loop. Until the merge the operand's poison is read through the bus flops.
-  logic    [      Entries-1:0][NumSrcs-1:0][NumIssuePorts-1:0] catch_q;
-  poison_t [      Entries-1:0][NumSrcs-1:0]                    caught;
-  logic    [NumIssuePorts-1:0]                                 bus_cancel;
+  logic    [Entries-1:0][NumSrcs-1:0][NumIssuePorts-1:0] catch_q;
+  poison_t [Entries-1:0][NumSrcs-1:0]                    caught;
 
   always_comb begin
-    for (int b = 0; b < NumIssuePorts; b++) begin
-      bus_cancel[b] = |(wake_poison_q[b] & cancel);
-    end
     for (int e = 0; e < Entries; e++) begin
       for (int s = 0; s < NumSrcs; s++) begin
         caught[e][s] = '0;
@@ -62,30 +61,15 @@ module dsc_sched_operand
   // Comparators
   // ===========================================================================
 
-  // A cancel acts before the cycle's broadcasts, as in the ready table
-  logic [Entries-1:0][NumSrcs-1:0] poison_cancel;
-  logic [Entries-1:0][NumSrcs-1:0] operand_cancel;
-  logic [Entries-1:0][NumSrcs-1:0] operand_hit;
+  // A comparator is enabled only for a present operand of a valid entry that waits
+  logic [Entries-1:0][NumSrcs-1:0]                    compare_enable;
+  logic [Entries-1:0][NumSrcs-1:0]                    operand_hit;
   logic [Entries-1:0][NumSrcs-1:0][NumIssuePorts-1:0] port_hit;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       for (int s = 0; s < NumSrcs; s++) begin
-        poison_cancel[e][s]  = |(poison_q[e][s] & cancel) || |(catch_q[e][s] & bus_cancel);
-        operand_cancel[e][s] = ready_q[e][s] && poison_cancel[e][s];
-      end
-    end
-  end
-
-  // A comparator is enabled only for a present operand of a valid entry that waits, or
-  // that is cancelled in this cycle, since a broadcast wins over a cancel of its tag
-  logic [Entries-1:0][NumSrcs-1:0] compare_enable;
-
-  always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      for (int s = 0; s < NumSrcs; s++) begin
-        compare_enable[e][s] = valid_q[e] && src_tag[e][s].valid
-            && (!ready_q[e][s] || operand_cancel[e][s]);
+        compare_enable[e][s] = valid_q[e] && src_tag[e][s].valid && !ready_q[e][s];
         operand_hit[e][s] = 1'b0;
         port_hit[e][s] = '0;
         for (int b = 0; b < NumWakeBuses; b++) begin
@@ -101,26 +85,61 @@ module dsc_sched_operand
   end
 
   // ===========================================================================
+  // Cancel of the next cycle
+  // ===========================================================================
+
+  // The cancel that acts next cycle is matched now against the poison each operand will hold
+  // then: its own, the bus poison it caught, the poison of a bus that wakes it now and the
+  // poison that dispatch writes. A matched operand is written not ready, so the cancel never
+  // reaches request or grant in its own cycle.
+  logic [NumIssuePorts-1:0]              bus_cancel;
+  logic [NumIssuePorts-1:0]              bus_cancel_q;
+  logic [      Entries-1:0][NumSrcs-1:0] held_cancel;
+  logic [      Entries-1:0][NumSrcs-1:0] wake_cancel;
+  logic [      Entries-1:0][NumSrcs-1:0] write_cancel;
+  logic [      Entries-1:0]              cancel_hit_d;
+
+  always_comb begin
+    for (int b = 0; b < NumIssuePorts; b++) begin
+      bus_cancel[b]   = |(wake_poison[b] & cancel_next);
+      bus_cancel_q[b] = |(wake_poison_q[b] & cancel_next);
+    end
+    for (int e = 0; e < Entries; e++) begin
+      cancel_hit_d[e] = 1'b0;
+      for (int s = 0; s < NumSrcs; s++) begin
+        held_cancel[e][s] = |(poison_q[e][s] & cancel_next) || |(catch_q[e][s] & bus_cancel_q);
+        wake_cancel[e][s] = |(port_hit[e][s] & bus_cancel);
+        write_cancel[e][s] = |(entry_write[e].src_poison[s] & cancel_next)
+            || |(entry_bus[e][s] & bus_cancel);
+        cancel_hit_d[e] = cancel_hit_d[e] || (written[e] ? write_cancel[e][s]
+            : held_cancel[e][s] || wake_cancel[e][s]);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Operand state
   // ===========================================================================
 
   // The poison register never waits on a comparator. A waiting operand holds no poison,
-  // so a wakeup leaves it at zero, and a cancel clears it also when the same cycle's
-  // broadcast wakes the operand again. Only the ready bit and the caught bus take the
-  // comparators, and an entry being written is empty, so no comparator of it hits.
+  // so a wakeup leaves it at zero. An entry being written is empty, so no comparator of it
+  // hits.
   always_ff @(posedge clk) begin
     for (int e = 0; e < Entries; e++) begin
+      cancel_hit[e] <= cancel_hit_d[e];
       for (int s = 0; s < NumSrcs; s++) begin
-        catch_q[e][s] <= port_hit[e][s];
         if (written[e]) begin
-          ready_q[e][s]  <= entry_write[e].src_ready[s];
-          poison_q[e][s] <= entry_write[e].src_poison[s];
-        end else if (operand_cancel[e][s]) begin
-          ready_q[e][s]  <= operand_hit[e][s];
+          ready_q[e][s]  <= entry_write[e].src_ready[s] && !write_cancel[e][s];
+          poison_q[e][s] <= write_cancel[e][s] ? '0 : entry_write[e].src_poison[s];
+          catch_q[e][s]  <= write_cancel[e][s] ? '0 : entry_bus[e][s];
+        end else if (held_cancel[e][s]) begin
+          ready_q[e][s]  <= 1'b0;
           poison_q[e][s] <= '0;
+          catch_q[e][s]  <= '0;
         end else begin
-          ready_q[e][s]  <= ready_q[e][s] || operand_hit[e][s];
+          ready_q[e][s]  <= ready_q[e][s] || (operand_hit[e][s] && !wake_cancel[e][s]);
           poison_q[e][s] <= (poison_q[e][s] | caught[e][s]) & ~clear;
+          catch_q[e][s]  <= wake_cancel[e][s] ? '0 : port_hit[e][s];
         end
       end
     end
@@ -130,10 +149,8 @@ module dsc_sched_operand
     for (int e = 0; e < Entries; e++) begin
       all_ready[e]    = &ready_q[e];
       poison_union[e] = '0;
-      cancel_hit[e]   = 1'b0;
       for (int s = 0; s < NumSrcs; s++) begin
         poison_union[e] = poison_union[e] | poison_q[e][s] | caught[e][s];
-        cancel_hit[e]   = cancel_hit[e] || poison_cancel[e][s];
       end
     end
   end

@@ -16,7 +16,6 @@ module dsc_sched_select
     input logic         [Entries-1:0]              replay_now,
     input logic         [Entries-1:0]              all_ready,
     input logic         [Entries-1:0]              serial_ok,
-    input logic         [Entries-1:0]              cancel_hit,
     input logic         [Entries-1:0]              squash,
     input logic         [Entries-1:0]              demoted,
     input logic         [Entries-1:0][Entries-1:0] older_q,
@@ -74,13 +73,14 @@ module dsc_sched_select
 
   // Everything but the reservation and the load bit is common to the ports. A squash is
   // applied after the grant rather than here, to keep the flush age compare out of the
-  // wakeup and select loop; a squashed winner leaves its port idle for that cycle.
+  // wakeup and select loop, and a squashed winner leaves its port idle for that cycle. A
+  // cancel has already made its operands not ready in the cycle before.
   logic [Entries-1:0] candidate;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       candidate[e] = rst_n && valid_q[e] && (!issued_q[e] || replay_now[e]) && all_ready[e]
-          && serial_ok[e] && !cancel_hit[e];
+          && serial_ok[e];
     end
   end
 
@@ -149,12 +149,15 @@ module dsc_sched_select
 
   // A selected single-cycle uop with a destination drives its port's bus in this cycle.
   // The condition is taken per entry before the grant, so the bus valid is one AND-OR
-  // behind the grant, and port B picks between its two candidates as for the tag.
+  // behind the grant, and port B picks between its two candidates as for the tag. The squash
+  // is left out to keep the flush input off the wakeup. A squashed uop's bus is harmless,
+  // because every reader of its tag is squashed in the same cycle and the tag is marked busy
+  // again when it is next allocated.
   logic [Entries-1:0] wakes_now;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      wakes_now[e] = !squash[e] && payload_q[e].lat == LatClassAlu && payload_q[e].dst_tag.valid;
+      wakes_now[e] = payload_q[e].lat == LatClassAlu && payload_q[e].dst_tag.valid;
     end
     issue_wake[0] = |(first[0] & wakes_now);
     issue_wake[1] = collide ? |(second_b & wakes_now) : |(first[1] & wakes_now);

@@ -11,25 +11,29 @@ module dsc_sched_slot
     input logic rst_n,
 
     input logic [    Entries-1:0] valid_q,
+    input logic [  BundleWidth:0][BundleWidth-1:0] ahead_option,
+    input logic [  BundleWidth:0]                  ahead_pick,
     input logic [BundleWidth-1:0] write_valid,
 
-    output logic [    Entries-1:0][BundleWidth-1:0] rank_hit,
-    output logic [BundleWidth-1:0][BundleWidth-1:0] rank_lane,
-    output logic [    Entries-1:0]                  written,
-    output logic [    Entries-1:0][    Entries-1:0] older_q
+    output logic [Entries-1:0][BundleWidth-1:0] entry_lane_q,
+    output logic [Entries-1:0]                  given_q,
+    output logic [Entries-1:0]                  written,
+    output logic [Entries-1:0][    Entries-1:0] older_q
 );
 
   // ===========================================================================
-  // Write slots
+  // Places of the bundle in R3
   // ===========================================================================
 
-  // The lane of rank r takes the free entry of rank r. The entry side comes from the
-  // valid flops alone, so the late write valids only pick a lane for each rank.
-  logic [    Entries-1:0]      free;
-  logic [    Entries-1:0][4:0] free_rank;
-  logic [BundleWidth-1:0]      rank_taken;
+  // The lane of rank r in R3 takes the free entry of rank r, and the entries given to the
+  // bundle in D count as taken until that bundle writes or is dropped
+  logic [    Entries-1:0]                  free;
+  logic [    Entries-1:0][            4:0] free_rank;
+  logic [    Entries-1:0][BundleWidth-1:0] rank_hit;
+  logic [BundleWidth-1:0][BundleWidth-1:0] rank_lane;
+  logic [    Entries-1:0][BundleWidth-1:0] entry_lane_d;
 
-  assign free = ~valid_q;
+  assign free = ~valid_q & ~given_q;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
@@ -45,21 +49,47 @@ module dsc_sched_slot
     end
   end
 
+  // The places of every split are formed from early lane classes, and the late split picks one
+  logic [BundleWidth:0][Entries-1:0][BundleWidth-1:0] option_lane;
+
   always_comb begin
-    logic [2:0] count;
-    count     = '0;
-    rank_lane = '0;
-    for (int w = 0; w < BundleWidth; w++) begin
-      for (int r = 0; r < BundleWidth; r++) begin
-        rank_lane[r][w] = write_valid[w] && count == 3'(r);
+    for (int k = 0; k <= BundleWidth; k++) begin
+      logic [2:0] count;
+      count     = '0;
+      rank_lane = '0;
+      for (int w = 0; w < BundleWidth; w++) begin
+        for (int r = 0; r < BundleWidth; r++) begin
+          rank_lane[r][w] = ahead_option[k][w] && count == 3'(r);
+        end
+        count = count + 3'(ahead_option[k][w]);
       end
-      count = count + 3'(write_valid[w]);
-    end
-    for (int r = 0; r < BundleWidth; r++) begin
-      rank_taken[r] = |rank_lane[r];
+      for (int e = 0; e < Entries; e++) begin
+        option_lane[k][e] = '0;
+        for (int r = 0; r < BundleWidth; r++) begin
+          option_lane[k][e] = option_lane[k][e] | ({BundleWidth{rank_hit[e][r]}} & rank_lane[r]);
+        end
+      end
     end
     for (int e = 0; e < Entries; e++) begin
-      written[e] = |(rank_hit[e] & rank_taken);
+      entry_lane_d[e] = '0;
+      for (int k = 0; k <= BundleWidth; k++) begin
+        entry_lane_d[e] = entry_lane_d[e] | ({BundleWidth{ahead_pick[k]}} & option_lane[k][e]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_lane_q <= '0;
+    end else begin
+      entry_lane_q <= entry_lane_d;
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      given_q[e] = |entry_lane_q[e];
+      written[e] = |(entry_lane_q[e] & write_valid);
     end
   end
 
@@ -67,15 +97,14 @@ module dsc_sched_slot
   // Age matrix
   // ===========================================================================
 
-  // A new entry is younger than every entry held and than the lower lanes of its bundle.
-  // Those lanes took exactly the free entries below it, so its row is read from the valid
-  // flops and only the write enable is late.
+  // A new entry is younger than every entry held and than the lower lanes of its bundle,
+  // which were given the entries below it
   logic [Entries-1:0][Entries-1:0] new_row;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       for (int other = 0; other < Entries; other++) begin
-        new_row[e][other] = valid_q[other] || (other < e && free[other]);
+        new_row[e][other] = valid_q[other] || (other < e && given_q[other]);
       end
     end
   end

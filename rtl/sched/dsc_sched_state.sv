@@ -56,10 +56,12 @@ module dsc_sched_state
   // ===========================================================================
 
   // Each bank keeps its own copy of the masks that act this cycle, registered from the
-  // replay unit's next-cycle values, so that they start the select loop from a local flop
-  // with a small fan-out. The clock is not gated, so a bank that wakes sees current masks.
+  // replay unit's next-cycle values, so that each starts from a local flop with a small
+  // fan-out. The block is kept so that synthesis does not merge the copies of the four banks.
+  // The clock is not gated, so a bank that wakes sees current masks.
   poison_t miss;
 
+  (* keep *)
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clear  <= '0;
@@ -98,12 +100,27 @@ module dsc_sched_state
     end
   end
 
-  // A load whose own bit is cancelled as a conflict waits again and can be selected at once
+  // A load whose own bit is cancelled as a conflict waits again and can be selected at once.
+  // The masks of the next cycle are matched a cycle ahead, so no mask enters select.
+  logic [Entries-1:0] replay_d;
+  logic [Entries-1:0] replay_q;
+
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      replay_now[e] = own_cancel[e] && !own_miss[e];
+      replay_d[e] = own_valid_q[e] && !own_clear[e] && !own_cancel[e] && !cancel_hit[e]
+          && !squash[e] && |(own_bit_q[e] & cancel_next) && !(|(own_bit_q[e] & miss_next));
     end
   end
+
+  always_ff @(posedge gated_clk) begin
+    if (!rst_n) begin
+      replay_q <= '0;
+    end else begin
+      replay_q <= replay_d;
+    end
+  end
+
+  assign replay_now = replay_q;
 
   // ===========================================================================
   // Serializing uops
