@@ -76,6 +76,17 @@ module tb_dsc_disp;
     logic [NumThreads-1:0][1:0] load_return;
     logic [NumThreads-1:0] store_return;
 
+    // Bundle announced in R3 this cycle, presented in D next cycle, with its banks
+    bit next_valid;
+    thread_t next_thread;
+    bit next_trace;
+    logic [BundleWidth-1:0] next_lane_valid;
+    ren_uop_t [BundleWidth-1:0] next_lane;
+    logic [BundleWidth-1:0] next_block_end;
+    int next_bank[BundleWidth];
+    int held_lanes[2];
+    thread_t held_thread;
+
     // State
     bit row_free[RobRows];
     int row_owner[RobRows];
@@ -98,6 +109,7 @@ module tb_dsc_disp;
     int exp_bank[BundleWidth];
     bit exp_ready[BundleWidth][NumSrcs];
     poison_t exp_poison[BundleWidth][NumSrcs];
+    logic [NumIssuePorts-1:0] exp_bus[BundleWidth][NumSrcs];
     int exp_new_rows;
     int exp_new_row[2];
 
@@ -146,10 +158,33 @@ module tb_dsc_disp;
       return n;
     endfunction
 
-    // Room of a bank for a thread: the other thread keeps its unused share
+    // Room of a bank for a thread: the other thread keeps its unused share. Steering in R3
+    // counts the lanes of the bundle in D as held.
     function int room(int bank, int thread);
-      int own = count[bank][thread];
-      int other = count[bank][1-thread];
+      int own = steer_count(bank, thread);
+      int other = steer_count(bank, 1 - thread);
+      return BankEntries - own - ((other > BankShare) ? other : BankShare);
+    endfunction
+
+    function int steer_count(int bank, int thread);
+      return int'(count[bank][thread]) + ((held_thread == thread && bank < 2) ? held_lanes[bank] : 0);
+    endfunction
+
+    // Resources of the bundle in D, which the bundle picked for R3 must leave
+    int d_lanes;
+    int d_loads;
+    int d_stores;
+    int d_bank[NumBanks];
+
+    function int avail_room(int bank, int thread);
+      int own = int'(count[bank][thread]);
+      int other = int'(count[bank][1-thread]);
+      return BankEntries - own - ((other > BankShare) ? other : BankShare);
+    endfunction
+
+    function int fit_room(int bank, int thread);
+      int own = int'(count[bank][thread]) + ((held_thread == thread) ? d_bank[bank] : 0);
+      int other = int'(count[bank][1-thread]) + ((held_thread != thread) ? d_bank[bank] : 0);
       return BankEntries - own - ((other > BankShare) ? other : BankShare);
     endfunction
 
@@ -165,8 +200,8 @@ module tb_dsc_disp;
 
     // ALU uops to bank 0: the fewest that leave bank 1 at most one ahead, within each bank's room
     function int alu_to_bank0(int n0, int n1, int na, int thread);
-      int occ0 = int'(count[0][0]) + int'(count[0][1]);
-      int occ1 = int'(count[1][0]) + int'(count[1][1]);
+      int occ0 = steer_count(0, 0) + steer_count(0, 1);
+      int occ1 = steer_count(1, 0) + steer_count(1, 1);
       int low = na - (room(1, thread) - n1);
       int high = room(0, thread) - n0;
       int k = na;
@@ -180,29 +215,38 @@ module tb_dsc_disp;
       return k;
     endfunction
 
-    function void expect_cycle();
-      int n = 0;
+    // Banks of the bundle announced in R3, from this cycle's counts and the bundle in D
+    function void steer_next();
       int n0 = 0;
       int n1 = 0;
       int na = 0;
       int k0;
       int alu_seen = 0;
-      int tail_free;
-      fire = rst && bundle_valid && !flush_valid[bundle_thread];
-      exp_new_rows = 0;
-      if (!fire) return;
       for (int l = 0; l < BundleWidth; l++) begin
-        if (!lane_valid[l]) continue;
-        case (fixed_bank(
-            lane[l].uop.fu
-        ))
+        if (!next_lane_valid[l]) continue;
+        case (fixed_bank(next_lane[l].uop.fu))
           -1: na++;
           0: n0++;
           1: n1++;
           default: ;
         endcase
       end
-      k0 = alu_to_bank0(n0, n1, na, bundle_thread);
+      k0 = alu_to_bank0(n0, n1, na, next_thread);
+      for (int l = 0; l < BundleWidth; l++) begin
+        next_bank[l] = fixed_bank(next_lane[l].uop.fu);
+        if (next_bank[l] < 0) begin
+          next_bank[l] = (alu_seen < k0) ? 0 : 1;
+          if (next_lane_valid[l]) alu_seen++;
+        end
+      end
+    endfunction
+
+    function void expect_cycle();
+      int n = 0;
+      int tail_free;
+      fire = rst && bundle_valid && !flush_valid[bundle_thread];
+      exp_new_rows = 0;
+      if (!fire) return;
       tail_free = tail_valid[bundle_thread] ? 4 - tail_col[bundle_thread] : 0;
       begin
         int picks[$];
@@ -221,11 +265,6 @@ module tb_dsc_disp;
             if (beyond / 4 + 1 > exp_new_rows) exp_new_rows = beyond / 4 + 1;
           end
           exp_age[l]  = age[bundle_thread] + age_t'(n);
-          exp_bank[l] = fixed_bank(lane[l].uop.fu);
-          if (exp_bank[l] < 0) begin
-            exp_bank[l] = (alu_seen < k0) ? 0 : 1;
-            alu_seen++;
-          end
           n++;
         end
         for (int r = 0; r < exp_new_rows; r++) exp_new_row[r] = picks[r];
@@ -238,6 +277,7 @@ module tb_dsc_disp;
           bit found = 1'b0;
           exp_ready[l][s]  = 1'b1;
           exp_poison[l][s] = '0;
+          exp_bus[l][s]    = '0;
           if (!src.valid) continue;
           for (int o = 0; o < l; o++) begin
             if (lane_valid[o] && lane[o].dst_tag.valid && lane[o].dst_tag.tag == src.tag)
@@ -250,15 +290,17 @@ module tb_dsc_disp;
           for (int b = 0; b < NumWakeBuses; b++) begin
             if (bus_valid[b] && bus_tag[b] == src.tag) begin
               found = 1'b1;
-              exp_poison[l][s] = bus_poison[b];
+              if (b < NumIssuePorts) exp_bus[l][s][b] = 1'b1;
             end
           end
+          // A bus hit makes the source ready, and any poison comes from the table
+          exp_ready[l][s]  = ready[slot(src.tag)] && (poison[slot(src.tag)] & cancel) == '0;
+          exp_poison[l][s] = exp_ready[l][s] ? poison[slot(src.tag)] & ~clear : '0;
           if (found) begin
+            exp_ready[l][s] = 1'b1;
             if (lane_valid[l]) bus_reads++;
             continue;
           end
-          exp_ready[l][s]  = ready[slot(src.tag)] && (poison[slot(src.tag)] & cancel) == '0;
-          exp_poison[l][s] = exp_ready[l][s] ? poison[slot(src.tag)] & ~clear : '0;
           if (lane_valid[l] && exp_poison[l][s] != '0) poisoned_reads++;
         end
       end
@@ -371,6 +413,22 @@ module tb_dsc_disp;
 
   task automatic compare();
     int rows_used[NumThreads];
+    begin
+      int k0 = 0;
+      for (int l = 0; l < BundleWidth; l++) begin
+        bit announced = m.next_valid && m.next_lane_valid[l];
+        bit alu = announced && m.next_lane[l].uop.fu == FuAlu;
+        if (sched_bus.next_alu[l] !== alu) m.fail($sformatf("lane %0d in R3 ALU flag", l));
+        for (int b = 0; b < NumBanks; b++) begin
+          if (sched_bus.next_fixed[b][l] !== (announced && !alu && m.next_bank[l] == b))
+            m.fail($sformatf("lane %0d in R3 fu %s fixed bank %0d, model %0d", l,
+                             m.next_lane[l].uop.fu.name(), b, m.next_bank[l]));
+        end
+        if (alu && m.next_bank[l] == 0) k0++;
+      end
+      if (m.next_valid && sched_bus.next_split !== (BundleWidth + 1)'(1) << k0)
+        m.fail($sformatf("R3 split %b, model %0d ALU lanes to bank 0", sched_bus.next_split, k0));
+    end
     if (rob_bus.valid !== m.fire)
       m.fail($sformatf("rob valid %0b, model %0b", rob_bus.valid, m.fire));
     if (capture_bus.valid !== (m.fire && !m.bundle_trace)) m.fail("capture valid");
@@ -404,6 +462,9 @@ module tb_dsc_disp;
           || sched_bus.entry[l].payload.thread !== m.bundle_thread)
         m.fail("scheduler payload fields");
       for (int s = 0; s < NumSrcs; s++) begin
+        if (m.lane[l].src_tag[s].valid && sched_bus.src_bus[l][s] !== m.exp_bus[l][s])
+          m.fail($sformatf("lane %0d source %0d bus %h, model %h", l, s, sched_bus.src_bus[l][s],
+                           m.exp_bus[l][s]));
         if (m.lane[l].src_tag[s].valid && (sched_bus.entry[l].src_ready[s] !== m.exp_ready[l][s]
             || sched_bus.entry[l].src_poison[s] !== m.exp_poison[l][s]))
           m.fail($sformatf(
@@ -452,7 +513,7 @@ module tb_dsc_disp;
             || int'(avail_bus.store_credits[t]) != m.store_credits[t])
           m.fail($sformatf("credits of thread %0d", t));
         for (int b = 0; b < NumBanks; b++) begin
-          if (int'(avail_bus.bank_free[b][t]) != m.room(b, t))
+          if (int'(avail_bus.bank_free[b][t]) != m.avail_room(b, t))
             m.fail($sformatf("bank %0d free for thread %0d", b, t));
         end
       end
@@ -470,8 +531,9 @@ module tb_dsc_disp;
   int       recent_count;
   ptag_t    recent              [         16];
 
-  // Directed bundle, used once by the next cycle
+  // Directed bundle, announced in R3 in one cycle and presented with its events in the next
   bit       directed;
+  bit       announce;
   ren_uop_t directed_lane       [BundleWidth];
   int       directed_lanes;
   thread_t  directed_thread;
@@ -542,10 +604,13 @@ module tb_dsc_disp;
       if (fus[l] == FuLoad) loads++;
       if (fus[l] inside {FuStore, FuAmo}) stores++;
     end
+    if (m.d_lanes > 0 && lanes > 4 * (m.free_rows() - 2)) return 1'b0;
     if (lanes > tail_free + 4 * m.free_rows()) return 1'b0;
-    if (n0 > m.room(0, t) || n1 > m.room(1, t) || nm > m.room(2, t) || nf > m.room(3, t))
+    if (n0 > m.fit_room(0, t) || n1 > m.fit_room(1, t) || nm > m.fit_room(2, t) || nf > m.fit_room(3, t))
       return 1'b0;
-    if (na > m.room(0, t) - n0 + m.room(1, t) - n1) return 1'b0;
+    if (na > m.fit_room(0, t) - n0 + m.fit_room(1, t) - n1) return 1'b0;
+    if (m.held_thread == t && (loads + m.d_loads > m.load_credits[t] || stores + m.d_stores > m.store_credits[t]))
+      return 1'b0;
     if (loads > m.load_credits[t] || stores > m.store_credits[t]) return 1'b0;
     return 1'b1;
   endfunction
@@ -642,19 +707,44 @@ module tb_dsc_disp;
       end
     end
 
-    // Bundle
-    m.bundle_valid = 1'b0;
-    m.lane_valid = '0;
-    m.lane = '0;
-    m.block_start = '0;
-    m.block_end = '0;
-    m.bundle_trace = 1'b0;
-    m.bundle_thread = '0;
+    // D takes the bundle announced in R3 last cycle, whose lanes count as held in this
+    // cycle's steering
+    m.bundle_valid  = m.rst && m.next_valid;
+    m.bundle_thread = m.next_thread;
+    m.bundle_trace  = m.next_trace;
+    m.lane_valid    = m.next_lane_valid;
+    m.lane          = m.next_lane;
+    m.block_start   = '0;
+    m.block_end     = m.next_block_end;
+    m.held_thread   = m.next_thread;
+    m.held_lanes    = '{0, 0};
+    m.d_lanes       = 0;
+    m.d_loads       = 0;
+    m.d_stores      = 0;
+    m.d_bank        = '{0, 0, 0, 0};
+    for (int l = 0; l < BundleWidth; l++) begin
+      m.exp_bank[l] = m.next_bank[l];
+      if (m.next_valid && m.next_lane_valid[l]) begin
+        if (m.next_bank[l] < 2) m.held_lanes[m.next_bank[l]]++;
+        m.d_bank[m.next_bank[l]]++;
+        m.d_lanes++;
+        if (m.next_lane[l].uop.fu == FuLoad) m.d_loads++;
+        if (m.next_lane[l].uop.fu inside {FuStore, FuAmo}) m.d_stores++;
+      end
+    end
+
+    // Bundle in R3
+    m.next_valid = 1'b0;
+    m.next_lane_valid = '0;
+    m.next_lane = '0;
+    m.next_block_end = '0;
+    m.next_trace = 1'b0;
+    m.next_thread = '0;
     if (!m.rst) return;
-    if (directed) begin
+    if (announce) begin
       t = directed_thread;
       lanes = directed_lanes;
-      for (int l = 0; l < lanes; l++) m.lane[l] = directed_lane[l];
+      for (int l = 0; l < lanes; l++) m.next_lane[l] = directed_lane[l];
     end else if (random_on && $urandom_range(0, 99) < 80) begin
       t = thread_t'($urandom_range(0, 1));
       lanes = $urandom_range(1, BundleWidth);
@@ -662,38 +752,42 @@ module tb_dsc_disp;
       while (lanes > 0 && !fits(t, lanes, fus)) lanes--;
       for (int l = 0; l < lanes; l++) begin
         bit fp = fus[l] inside {FuFpu, FuFdiv};
-        m.lane[l].uop.fu   = fus[l];
-        m.lane[l].uop.pc   = PcWidth'($urandom);
-        m.lane[l].uop.op   = op_t'($urandom);
-        m.lane[l].fetch_id = fetch_id_t'($urandom);
-        m.lane[l].prev_tag = random_tag(fp);
+        m.next_lane[l].uop.fu   = fus[l];
+        m.next_lane[l].uop.pc   = PcWidth'($urandom);
+        m.next_lane[l].uop.op   = op_t'($urandom);
+        m.next_lane[l].fetch_id = fetch_id_t'($urandom);
+        m.next_lane[l].prev_tag = random_tag(fp);
         for (int s = 0; s < NumSrcs; s++) begin
           if ($urandom_range(0, 3) != 0) begin
-            m.lane[l].src_tag[s].valid = 1'b1;
-            m.lane[l].src_tag[s].tag   = pick_tag(fp && s != 0);
+            m.next_lane[l].src_tag[s].valid = 1'b1;
+            m.next_lane[l].src_tag[s].tag   = pick_tag(fp && s != 0);
           end
         end
         if (!(fus[l] inside {FuBr, FuStore}) && $urandom_range(0, 9) != 0) begin
-          m.lane[l].dst_tag.valid = 1'b1;
-          m.lane[l].dst_tag.tag   = random_tag(fp);
-          remember(m.lane[l].dst_tag.tag);
+          m.next_lane[l].dst_tag.valid = 1'b1;
+          m.next_lane[l].dst_tag.tag   = random_tag(fp);
+          remember(m.next_lane[l].dst_tag.tag);
         end
       end
     end else begin
       lanes = 0;
     end
     if (lanes == 0) return;
-    m.bundle_valid  = 1'b1;
-    m.bundle_thread = t;
-    m.bundle_trace  = $urandom_range(0, 1);
+
+    // Rename drops a bundle in R3 whose thread is flushed
+    m.next_valid  = !m.flush_valid[t];
+    m.next_thread = t;
+    m.next_trace  = $urandom_range(0, 1);
     for (int l = 0; l < lanes; l++) begin
-      m.lane_valid[l] = 1'b1;
-      m.block_end[l]  = $urandom_range(0, 3) == 0;
+      m.next_lane_valid[l] = 1'b1;
+      m.next_block_end[l]  = $urandom_range(0, 3) == 0;
     end
+    m.steer_next();
   endfunction
 
   // Scheduler writes as presented in the last step, before its clock edge
   sched_write_t [BundleWidth-1:0] seen_entry;
+  logic [BundleWidth-1:0][NumSrcs-1:0][NumIssuePorts-1:0] seen_bus;
 
   task automatic step();
     @(negedge clk);
@@ -701,6 +795,7 @@ module tb_dsc_disp;
     m.rst = rst_n;
     make_inputs();
     directed = 1'b0;
+    announce = 1'b0;
     rename_bus.valid = m.bundle_valid;
     rename_bus.thread = m.bundle_thread;
     rename_bus.trace = m.bundle_trace;
@@ -709,6 +804,10 @@ module tb_dsc_disp;
     rename_bus.lane = m.lane;
     rename_bus.block_start = m.block_start;
     rename_bus.block_end = m.block_end;
+    rename_bus.next_valid = m.next_valid;
+    rename_bus.next_thread = m.next_thread;
+    rename_bus.next_lane_valid = m.next_lane_valid;
+    for (int l = 0; l < BundleWidth; l++) rename_bus.next_fu[l] = m.next_lane[l].uop.fu;
     rob_bus.row_release = m.row_release;
     rob_bus.rows_held = '0;
     rob_bus.uops_held = '0;
@@ -731,6 +830,7 @@ module tb_dsc_disp;
     #1;
     compare();
     seen_entry = sched_bus.entry;
+    seen_bus = sched_bus.src_bus;
     @(posedge clk);
     m.update();
     if (m.fire) begin
@@ -777,7 +877,7 @@ module tb_dsc_disp;
   task automatic send(thread_t t, ren_uop_t lanes[$], bit bus = 1'b0, int bus_tag = 0,
                       poison_t bus_poison = '0, poison_t cancel = '0, poison_t clear = '0,
                       int late_tag = -1);
-    directed = 1'b1;
+    directed = 1'b0;
     directed_late_tag = late_tag;
     directed_thread = t;
     directed_lanes = lanes.size();
@@ -788,6 +888,9 @@ module tb_dsc_disp;
     directed_bus_poison = bus_poison;
     directed_cancel = cancel;
     directed_clear = clear;
+    announce = 1'b1;
+    step();
+    directed = 1'b1;
     step();
   endtask
 
@@ -798,26 +901,26 @@ module tb_dsc_disp;
     send(0, b);
     b = '{uop(FuAlu, 61, 60, -1)};
     send(0, b, 1'b1, 60, 16'h0004);
-    if (sched_bus.entry[0].src_ready[0] !== 1'b1 || sched_bus.entry[0].src_poison[0] !== 16'h0004)
+    if (seen_entry[0].src_ready[0] !== 1'b1 || seen_entry[0].src_poison[0] !== '0 || seen_bus[0][0] !== 9'b1)
       m.fail("speculative broadcast not seen by a dispatch in the same cycle");
     b = '{uop(FuAlu, 62, 60, -1)};
     send(0, b);
-    if (sched_bus.entry[0].src_ready[0] !== 1'b1 || sched_bus.entry[0].src_poison[0] !== 16'h0004)
+    if (seen_entry[0].src_ready[0] !== 1'b1 || seen_entry[0].src_poison[0] !== 16'h0004)
       m.fail("ready table lost the broadcast's poison");
     // The cancel marks the load's destination busy again
     b = '{uop(FuAlu, 63, 60, -1)};
     send(0, b, 1'b0, 0, '0, 16'h0004);
-    if (sched_bus.entry[0].src_ready[0] !== 1'b0)
+    if (seen_entry[0].src_ready[0] !== 1'b0)
       m.fail("cancel did not act on a read in its cycle");
     b = '{uop(FuAlu, 64, 60, -1)};
     send(0, b);
-    if (sched_bus.entry[0].src_ready[0] !== 1'b0) m.fail("cancelled tag still ready");
+    if (seen_entry[0].src_ready[0] !== 1'b0) m.fail("cancelled tag still ready");
     // A second broadcast and a clear leave the tag ready with no poison
     b = '{uop(FuAlu, 65, 1, -1)};
     send(0, b, 1'b1, 60, 16'h0008);
     b = '{uop(FuAlu, 66, 60, -1)};
     send(0, b, 1'b0, 0, '0, '0, 16'h0008);
-    if (sched_bus.entry[0].src_ready[0] !== 1'b1 || sched_bus.entry[0].src_poison[0] !== '0)
+    if (seen_entry[0].src_ready[0] !== 1'b1 || seen_entry[0].src_poison[0] !== '0)
       m.fail("clear did not act on a read in its cycle");
   endtask
 
@@ -835,7 +938,8 @@ module tb_dsc_disp;
     send(0, b);
     b = '{uop(FuAlu, 83, 80, -1)};
     send(0, b, 1'b1, 80, 16'h0004);
-    if (!read_is(0, 0, 1'b1, 16'h0004)) m.fail("stale ready: t+2 read without the load's poison");
+    if (!read_is(0, 0, 1'b1, '0) || seen_bus[0][0] !== 9'b1)
+      m.fail("stale ready: t+2 read did not take the bus");
     b = '{uop(FuAlu, 84, 1, -1)};
     send(0, b);
     b = '{uop(FuAlu, 85, 80, -1)};
@@ -866,7 +970,8 @@ module tb_dsc_disp;
     // Cancel of the old poison and a new broadcast of the same tag: the broadcast wins
     b = '{uop(FuAlu, 94, 90, -1)};
     send(1, b, 1'b1, 90, 16'h0020, 16'h0010);
-    if (!read_is(0, 0, 1'b1, 16'h0020)) m.fail("order: broadcast did not follow the cancel");
+    if (!read_is(0, 0, 1'b1, '0) || seen_bus[0][0] !== 9'b1)
+      m.fail("order: broadcast did not follow the cancel");
     b = '{uop(FuAlu, 95, 90, -1)};
     send(1, b);
     if (!read_is(0, 0, 1'b1, 16'h0020)) m.fail("order: table did not keep the new broadcast");
@@ -884,8 +989,8 @@ module tb_dsc_disp;
     ren_uop_t b[$];
     b = '{uop(FuAlu, 70, 1, -1), uop(FuAlu, 71, 70, 1), uop(FuMul, 72, 71, 70)};
     send(1, b);
-    if (sched_bus.entry[1].src_ready[0] !== 1'b0 || sched_bus.entry[2].src_ready[0] !== 1'b0
-        || sched_bus.entry[2].src_ready[1] !== 1'b0)
+    if (seen_entry[1].src_ready[0] !== 1'b0 || seen_entry[2].src_ready[0] !== 1'b0
+        || seen_entry[2].src_ready[1] !== 1'b0)
       m.fail("a producer in the same bundle read as ready");
   endtask
 

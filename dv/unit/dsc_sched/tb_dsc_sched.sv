@@ -249,6 +249,14 @@ module tb_dsc_sched;
     int            fill_count;
     int            killed_count;
     int            dropped_loads;
+
+    // Events of the cycle before a cancel, and of placement in a nearly full bank
+    int            write_before_cancel;
+    int            bus_write_before_cancel;
+    int            wake_before_cancel;
+    int            placed_near_full;
+    int            placed_beside_hold;
+    bit            hold_next;
     longint        issue_log[int][$];
     int            load_bit_log[int][$];
     longint        bcast_log[int][$];
@@ -358,10 +366,12 @@ module tb_dsc_sched;
 
     function automatic void model_select();
       bit taken[int];
+      int squashed_winner[NumIssuePorts];
       for (int port = 0; port < NumIssuePorts; port++) begin
         int best = -1;
         sel_entry[port] = -1;
         sel_bit[port]   = -1;
+        squashed_winner[port] = -1;
         for (int i = 0; i < ents.size(); i++) begin
           if (taken.exists(i) || !eligible(i, port)) continue;
           if (best < 0 || goes_first(i, best)) best = i;
@@ -371,6 +381,7 @@ module tb_dsc_sched;
         if (best >= 0 && squashes(
                 cur_fvalid, cur_fall, cur_fage[0], cur_fage[1], ents[best].thread, ents[best].age
             )) begin
+          squashed_winner[port] = best;
           best = -1;
         end
         if (best >= 0) begin
@@ -385,12 +396,13 @@ module tb_dsc_sched;
         exp_bus_tag[b]    = '0;
         exp_bus_poison[b] = '0;
       end
+      // A single-cycle winner drives its bus also when it is squashed in this cycle
       for (int port = 0; port < NumIssuePorts; port++) begin
-        int i = sel_entry[port];
+        int i = (sel_entry[port] >= 0) ? sel_entry[port] : squashed_winner[port];
         if (i >= 0 && !late_fu(ents[i].fu) && bcast_at(ents[i].fu) == 0 && ents[i].dst.valid) begin
           exp_bus_valid[port]  = 1'b1;
           exp_bus_tag[port]    = ents[i].dst.tag;
-          exp_bus_poison[port] = sel_poison[port];
+          exp_bus_poison[port] = union_poison(i) & ~cur_clear;
         end
       end
       foreach (bcasts[k]) begin
@@ -522,9 +534,10 @@ module tb_dsc_sched;
         if (exp_bus_valid[b]) active[exp_bus_tag[b].fp] = 1'b1;
       end
       foreach (waiting[t, c]) waiting[t][c] = 0;
+      // An operand cancelled in this cycle already waits, since the cancel was matched a cycle ahead
       foreach (ents[i]) begin
         for (int s = 0; s < NumSrcs; s++) begin
-          if (ents[i].src[s].valid && !ents[i].ready[s])
+          if (ents[i].src[s].valid && (!ents[i].ready[s] || (ents[i].poison[s] & cur_cancel) != '0))
             waiting[ents[i].thread][ents[i].src[s].tag.fp]++;
         end
       end
@@ -627,6 +640,7 @@ module tb_dsc_sched;
           if (ents[i].src[s].valid && !ents[i].ready[s]) begin
             for (int b = 0; b < NumWakeBuses; b++) begin
               if (exp_bus_valid[b] && exp_bus_tag[b] == ents[i].src[s].tag) begin
+                if ((exp_bus_poison[b] & next_cancel) != '0) wake_before_cancel++;
                 ents[i].ready[s]  = 1'b1;
                 ents[i].poison[s] = exp_bus_poison[b];
               end
@@ -875,29 +889,52 @@ module tb_dsc_sched;
       return BankEntries - own - ((other > BankShare) ? other : BankShare);
     endfunction
 
-    // Builds this cycle's writes from the plans of one thread
+    // Bundle picked in R3 last cycle, written in D this cycle
+    plan_t   ahead_plans[$];
+    thread_t ahead_thread;
+    bit      held_banks[int];
+    logic [NumBanks-1:0][BundleWidth-1:0] out_next_fixed;
+    logic [BundleWidth-1:0] out_next_alu;
+    logic [BundleWidth:0] out_next_split;
+    logic [BundleWidth-1:0][NumSrcs-1:0][NumIssuePorts-1:0] out_w_bus;
+
+    // Builds this cycle's writes from the bundle picked last cycle, then picks the next bundle
+    // of one thread, as R3 does, with the writes of this cycle counted as held
     function automatic void make_writes(ref sched_write_t writes[$], ref int write_banks[$],
                                         ref int write_lanes[$]);
       thread_t thread;
       int extra[NumBanks][NumThreads];
-      int lane = 0;
       int lanes_left;
       writes.delete();
       write_banks.delete();
       write_lanes.delete();
-      if (!rst) return;
-      thread = thread_t'($urandom_range(0, 1));
-      if (plans[thread].size() == 0) thread = !thread;
-      if (plans[thread].size() == 0) return;
-      if (cur_fvalid[thread]) return;
+      out_w_bus = '0;
+      out_next_fixed = '0;
+      out_next_alu = '0;
+      out_next_split = '0;
+      if (!rst) begin
+        ahead_plans.delete();
+        return;
+      end
+      // A bundle dropped in D still holds its entries in this cycle's pick
       foreach (extra[b, t]) extra[b][t] = 0;
-      lanes_left = full_bundles ? BundleWidth : $urandom_range(1, BundleWidth);
-      while (plans[thread].size() > 0 && lane < BundleWidth && lanes_left > 0) begin
-        plan_t p = plans[thread][0];
+      foreach (ahead_plans[k]) extra[ahead_plans[k].bank][ahead_thread]++;
+      if (cur_fvalid[ahead_thread]) ahead_plans.delete();
+
+      // A bundle held in D goes back to its thread's plans and is picked again later
+      if (hold_next && ahead_plans.size() > 0) begin
+        for (int k = ahead_plans.size() - 1; k >= 0; k--) plans[ahead_thread].push_front(ahead_plans[k]);
+        ahead_plans.delete();
+        hold_next = 1'b0;
+        held_banks.delete();
+        foreach (extra[b, t]) if (extra[b][t] > 0) held_banks[b] = 1'b1;
+      end else begin
+        held_banks.delete();
+      end
+      thread = ahead_thread;
+      foreach (ahead_plans[lane]) begin
+        plan_t p = ahead_plans[lane];
         sched_write_t w;
-        if (room(p.bank, thread, extra) <= 0) break;
-        void'(plans[thread].pop_front());
-        extra[p.bank][thread]++;
         w = '0;
         w.payload.thread = thread;
         w.payload.age = next_age[thread]++;
@@ -909,6 +946,7 @@ module tb_dsc_sched;
           int slot = tag_slot(p.src[s].tag);
           bit in_bundle = 1'b0;
           bit on_bus = 1'b0;
+          int bus = -1;
           poison_t bus_p = '0;
           w.payload.src_tag[s] = p.src[s];
           foreach (writes[k]) begin
@@ -918,6 +956,7 @@ module tb_dsc_sched;
           for (int b = 0; b < NumWakeBuses; b++) begin
             if (exp_bus_valid[b] && exp_bus_tag[b] == p.src[s].tag) begin
               on_bus = 1'b1;
+              bus    = b;
               bus_p  = exp_bus_poison[b];
             end
           end
@@ -930,18 +969,58 @@ module tb_dsc_sched;
           end else if (on_bus) begin
             w.src_ready[s]  = 1'b1;
             w.src_poison[s] = bus_p;
+            if (bus < NumIssuePorts) out_w_bus[lane][s][bus] = 1'b1;
+            if ((bus_p & next_cancel) != '0) bus_write_before_cancel++;
           end else begin
             bit live = tag_ready[slot] && (tag_poison[slot] & cur_cancel) == '0;
             w.src_ready[s]  = live;
             w.src_poison[s] = live ? tag_poison[slot] & ~cur_clear : '0;
+            if ((w.src_poison[s] & next_cancel) != '0) write_before_cancel++;
           end
         end
         writes.push_back(w);
         write_banks.push_back(p.bank);
         write_lanes.push_back(lane);
         robq[thread].push_back('{thread, w.payload.age, 1'b0});
-        lane++;
+      end
+      ahead_plans.delete();
+
+      // Next bundle in R3
+      thread = thread_t'($urandom_range(0, 1));
+      if (plans[thread].size() == 0) thread = !thread;
+      if (plans[thread].size() == 0) return;
+      if (cur_fvalid[thread]) return;
+      lanes_left = full_bundles ? BundleWidth : $urandom_range(1, BundleWidth);
+      while (plans[thread].size() > 0 && ahead_plans.size() < BundleWidth && lanes_left > 0) begin
+        plan_t p = plans[thread][0];
+        if (room(p.bank, thread, extra) <= 0) break;
+        void'(plans[thread].pop_front());
+        extra[p.bank][thread]++;
+        ahead_plans.push_back(p);
         lanes_left--;
+      end
+      ahead_thread = thread;
+
+      // The plans name each lane's bank, so every lane is presented as a lane of a fixed bank
+      foreach (ahead_plans[k]) out_next_fixed[ahead_plans[k].bank][k] = 1'b1;
+      out_next_split[0] = 1'b1;
+
+      // Bundles back to back into a bank with less than a bundle's room left after them, or
+      // beside a bundle held in D
+      for (int b = 0; b < NumBanks; b++) begin
+        int held = 0;
+        int in_d = 0;
+        int in_r3 = 0;
+        foreach (ents[i]) if (ents[i].bank == b) held++;
+        foreach (write_banks[k]) if (write_banks[k] == b) in_d++;
+        foreach (ahead_plans[k]) if (ahead_plans[k].bank == b) in_r3++;
+        if (in_d > 0 && in_r3 > 0 && BankEntries - held - in_d - in_r3 < BundleWidth) placed_near_full++;
+      end
+      foreach (ahead_plans[k]) begin
+        if (held_banks.exists(ahead_plans[k].bank)) begin
+          placed_beside_hold++;
+          break;
+        end
       end
     endfunction
 
@@ -1067,6 +1146,10 @@ module tb_dsc_sched;
         out_w_valid[cycle_lanes[k]] = 1'b1;
         out_w_bank[cycle_lanes[k]]  = 2'(cycle_banks[k]);
         out_w_entry[cycle_lanes[k]] = cycle_writes[k];
+        // A source on a port bus is written ready, and the bank takes the bus poison next cycle
+        for (int s = 0; s < NumSrcs; s++) begin
+          if (out_w_bus[cycle_lanes[k]][s] != '0) out_w_entry[cycle_lanes[k]].src_poison[s] = '0;
+        end
       end
     endfunction
 
@@ -1145,6 +1228,10 @@ module tb_dsc_sched;
     sched_bus.valid        = m.out_w_valid;
     sched_bus.bank         = m.out_w_bank;
     sched_bus.entry        = m.out_w_entry;
+    sched_bus.src_bus      = m.out_w_bus;
+    sched_bus.next_fixed   = m.out_next_fixed;
+    sched_bus.next_alu     = m.out_next_alu;
+    sched_bus.next_split   = m.out_next_split;
     #1;
     m.d_iss_valid   = iss_valid;
     m.d_iss         = iss;
@@ -1208,6 +1295,8 @@ module tb_dsc_sched;
   endfunction
 
   // Dependent ALU uops issue in consecutive cycles
+  int back_to_back_pairs;
+
   task automatic case_back_to_back();
     int first = m.rob_next;
     m.plans[0].push_back(plan(FuAlu, 0, tref(40), tref(1), NoTag));
@@ -1216,13 +1305,14 @@ module tb_dsc_sched;
     m.plans[0].push_back(plan(FuAlu, 0, tref(43), tref(42), tref(40)));
     repeat (12) step();
     for (int k = 1; k < 4; k++) begin
-      if (!m.issued_at.exists(
-              first + k
-          ) || !m.issued_at.exists(
-              first + k - 1
-          ) || m.issued_at[first+k] != m.issued_at[first+k-1] + 1)
-        m.fail($sformatf("back-to-back: uop %0d not one cycle after its producer", k));
+      if (m.issued_at.exists(first + k) && m.issued_at.exists(first + k - 1)
+          && m.issued_at[first+k] == m.issued_at[first+k-1] + 1)
+        back_to_back_pairs++;
+      else m.fail($sformatf("back-to-back: uop %0d not one cycle after its producer", k));
     end
+    $display("back-to-back: %0d dependent ALU uops selected in the cycle after their producer",
+             back_to_back_pairs);
+    if (back_to_back_pairs != 3) m.fail("back-to-back: chain of four did not issue in four cycles");
   endtask
 
   // A multiply's broadcast cycle is not given to an ALU uop on the same port
@@ -1264,7 +1354,7 @@ module tb_dsc_sched;
     older = m.rob_next;
     m.plans[1].push_back(plan(FuBr, 1, NoTag, tref(160), NoTag));
     step();
-    younger = m.rob_next;
+    younger = older + 1;
     m.plans[0].push_back(plan(FuBr, 1, NoTag, tref(160), tref(1)));
     repeat (20) step();
     if (!m.issued_at.exists(older) || !m.issued_at.exists(younger)) begin
@@ -1283,11 +1373,13 @@ module tb_dsc_sched;
     age_t cut;
     m.plans[0].push_back(plan(FuDiv, 0, tref(70), tref(1), NoTag));
     step();
+    step();
     cut = m.next_age[0] + age_t'(2);
     for (int k = 0; k < 6; k++) begin
       ids[k] = m.rob_next + k;
       m.plans[0].push_back(plan(FuAlu, k % 2, tref(71 + k), tref(70), NoTag));
     end
+    step();
     step();
     step();
     m.force_flush = 1'b1;
@@ -1461,13 +1553,14 @@ module tb_dsc_sched;
     load_id = m.rob_next;
     m.forced_outcome[load_id] = 1;
     m.plans[0].push_back(plan(FuLoad, 2, tref(98), tref(1), NoTag));
-    repeat (2) step();
+    repeat (3) step();
     t = issue_at(load_id, 0);
     if (t < 0) begin
       m.fail("stale ready: load not issued");
       return;
     end
-    while (m.cyc < t + 4) step();
+    // Picked in R3 in t+3, written in t+4
+    while (m.cyc < t + 3) step();
     use_id = m.rob_next;
     m.plans[0].push_back(plan(FuAlu, 0, tref(99), tref(98), NoTag));
     repeat (20) step();
@@ -1551,6 +1644,95 @@ module tb_dsc_sched;
     m.late_spread = 5;
   endtask
 
+  // Dispatch and wakeups in the cycle before a cancel. A missed load's chain broadcasts the
+  // load's bit in t+5, as one consumer waits for it and two more are written: one reading the
+  // load's tag ready with its poison, one meeting the broadcast. None may issue in t+6.
+  task automatic case_cancel_next();
+    int load_id;
+    int chain_id;
+    int waiter_id;
+    int table_id;
+    int bus_id;
+    int writes_before;
+    int bus_before;
+    int wakes_before;
+    longint t;
+    m.late_spread = 0;
+    writes_before = m.write_before_cancel;
+    bus_before = m.bus_write_before_cancel;
+    wakes_before = m.wake_before_cancel;
+    load_id = m.rob_next;
+    m.forced_outcome[load_id] = 1;
+    m.plans[0].push_back(plan(FuLoad, 2, tref(180), tref(1), NoTag));
+    chain_id = m.rob_next + 1;
+    m.plans[0].push_back(plan(FuAlu, 0, tref(181), tref(180), NoTag));
+    m.plans[0].push_back(plan(FuAlu, 1, tref(182), tref(181), NoTag));
+    m.plans[0].push_back(plan(FuAlu, 0, tref(183), tref(182), NoTag));
+    waiter_id = m.rob_next + 4;
+    m.plans[0].push_back(plan(FuAlu, 1, tref(184), tref(183), NoTag));
+    repeat (3) step();
+    t = issue_at(load_id, 0);
+    if (t < 0) begin
+      m.fail("cancel next: load not issued");
+      return;
+    end
+    while (m.cyc < t + 4) step();
+    table_id = m.rob_next;
+    m.plans[0].push_back(plan(FuAlu, 0, tref(185), tref(180), NoTag));
+    bus_id = m.rob_next + 1;
+    m.plans[0].push_back(plan(FuAlu, 1, tref(186), tref(183), NoTag));
+    repeat (24) step();
+    if (issue_at(chain_id + 2, 0) != t + 5)
+      m.fail($sformatf("cancel next: chain did not broadcast in t+5 (load %0d, third %0d)", t,
+                       issue_at(chain_id + 2, 0)));
+    if (issue_at(waiter_id, 0) == t + 6) m.fail("cancel next: operand woken in t+5 issued in t+6");
+    if (issue_at(table_id, 0) == t + 6) m.fail("cancel next: write from the table in t+5 issued in t+6");
+    if (issue_at(bus_id, 0) == t + 6) m.fail("cancel next: write meeting the bus in t+5 issued in t+6");
+    if (issues_of(waiter_id) != 1 || issues_of(table_id) != 1 || issues_of(bus_id) != 1)
+      m.fail("cancel next: consumers not issued once after the fill");
+    $display("cancel next: %0d table writes, %0d bus writes and %0d wakeups met the next cancel",
+             m.write_before_cancel - writes_before, m.bus_write_before_cancel - bus_before,
+             m.wake_before_cancel - wakes_before);
+    if (m.write_before_cancel == writes_before) m.fail("cancel next: no write from the table met it");
+    if (m.bus_write_before_cancel == bus_before) m.fail("cancel next: no write on a bus met it");
+    if (m.wake_before_cancel == wakes_before) m.fail("cancel next: no wakeup met it");
+    m.late_spread = 5;
+  endtask
+
+  // Back-to-back bundles of both threads into bank 3 until it is full, with one bundle held
+  // in D. Every uop waits on an FP tag that is busy until the end.
+  task automatic case_near_full();
+    int near_before;
+    int hold_before;
+    int peak;
+    ptag_ref_t gate[NumThreads];
+    near_before = m.placed_near_full;
+    hold_before = m.placed_beside_hold;
+    gate[0] = tref(200, 1'b1);
+    gate[1] = tref(201, 1'b1);
+    for (int t = 0; t < NumThreads; t++) m.tag_ready[m.tag_slot(gate[t].tag)] = 1'b0;
+    for (int k = 0; k < 18; k++) m.plans[0].push_back(plan(FuFpu, 3, tref(120 + k, 1'b1), gate[0], NoTag));
+    repeat (2) step();
+    m.hold_next = 1'b1;
+    for (int k = 0; k < 6; k++) m.plans[1].push_back(plan(FuFpu, 3, tref(150 + k, 1'b1), gate[1], NoTag));
+    peak = 0;
+    repeat (16) begin
+      int total;
+      step();
+      total = int'(m.d_count[3][0]) + int'(m.d_count[3][1]);
+      if (total > peak) peak = total;
+    end
+    if (peak != BankEntries) m.fail($sformatf("near full: bank 3 reached %0d entries, not %0d", peak, BankEntries));
+    $display("near full: %0d picks into a nearly full bank behind a write, %0d beside a held bundle",
+             m.placed_near_full - near_before, m.placed_beside_hold - hold_before);
+    if (m.placed_near_full == near_before) m.fail("near full: no back-to-back pick into a nearly full bank");
+    if (m.placed_beside_hold == hold_before) m.fail("near full: no pick beside a bundle held in D");
+    for (int t = 0; t < NumThreads; t++) begin
+      m.lates.push_back('{m.cyc + 1 + t, thread_t'(t), '0, gate[t].tag, '0});
+    end
+    m.hold_next = 1'b0;
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1578,6 +1760,7 @@ module tb_dsc_sched;
     m.next_miss = '0;
     m.prev_rst = 1'b0;
     m.chase_on = 1'b0;
+    m.hold_next = 1'b0;
     count_edges = 1'b0;
     m.exp_comparators_valid = 1'b0;
     foreach (m.alloc_cursor[t, c]) m.alloc_cursor[t][c] = 0;
@@ -1618,6 +1801,10 @@ module tb_dsc_sched;
     case_reissue_bound();
     drain(200);
     if (reissue_checked == 0) m.fail("reissue bound case did not run");
+    case_cancel_next();
+    drain(200);
+    case_near_full();
+    drain(400);
 
     // Pointer chasing with misses and conflicts
     m.random_on = 1'b1;

@@ -239,6 +239,9 @@ module tb_sched;
   int      dispatch_rate;
   int      last_need_uops;
   int      last_need_thread;
+  bit      ahead_valid;
+  int      ahead_thread;
+  int      ahead_count;
   bit      flush_now;
   int      flush_thread;
   bit      flush_all_now;
@@ -560,6 +563,10 @@ module tb_sched;
     rename_if.lane = '0;
     rename_if.block_start = '0;
     rename_if.block_end = '0;
+    rename_if.next_valid = 1'b0;
+    rename_if.next_thread = '0;
+    rename_if.next_lane_valid = '0;
+    rename_if.next_fu = '{default: FuAlu};
     rob_if.row_release = '0;
     rob_if.rows_held = '0;
     rob_if.uops_held = '0;
@@ -710,22 +717,17 @@ module tb_sched;
       r.res_due = NoCycle;
     end
 
-    // Dispatch
-    if (random_traffic && pending_thread_q.size() == 0 && $urandom_range(0, 99) < dispatch_rate) begin
-      int t = $urandom_range(0, NumThreads - 1);
-      spec_t specs[$];
-      int n = $urandom_range(1, BundleWidth);
-      for (int i = 0; i < n; i++) specs.push_back(random_spec());
-      if (!(flush_now && flush_thread == t) && bundle_fits(t, specs)) void'(queue_bundle(t, specs));
-    end
+    // Dispatch takes the bundle announced in R3 last cycle, unless its thread is flushed now,
+    // which leaves it queued for a later announcement
     last_need_uops = 0;
     last_need_thread = -1;
-    if (pending_thread_q.size() > 0) begin
-      int t = pending_thread_q[0];
-      int n = pending_count_q[0];
-      spec_t specs[$];
-      for (int i = 0; i < n; i++) specs.push_back(pending_q[t][i]);
-      if (!(flush_now && flush_thread == t) && bundle_fits(t, specs)) begin
+    if (ahead_valid) begin
+      int t = ahead_thread;
+      int n = ahead_count;
+      ahead_valid = 1'b0;
+      last_need_uops = n;
+      last_need_thread = t;
+      if (!(flush_now && flush_thread == t)) begin
         void'(pending_thread_q.pop_front());
         void'(pending_count_q.pop_front());
         rename_if.valid = 1'b1;
@@ -746,8 +748,33 @@ module tb_sched;
           rename_if.block_start[i] = (i == 0);
           rename_if.block_end[i] = (i == n - 1);
         end
-        last_need_uops = n;
-        last_need_thread = t;
+      end
+    end
+
+    if (random_traffic && pending_thread_q.size() == 0 && $urandom_range(0, 99) < dispatch_rate) begin
+      int t = $urandom_range(0, NumThreads - 1);
+      spec_t specs[$];
+      int n = $urandom_range(1, BundleWidth);
+      for (int i = 0; i < n; i++) specs.push_back(random_spec());
+      if (!(flush_now && flush_thread == t) && bundle_fits(t, specs)) void'(queue_bundle(t, specs));
+    end
+
+    // Next bundle into R3, checked against the resources with the bundle in D counted
+    if (pending_thread_q.size() > 0) begin
+      int t = pending_thread_q[0];
+      int n = pending_count_q[0];
+      spec_t specs[$];
+      for (int i = 0; i < n; i++) specs.push_back(pending_q[t][i]);
+      if (!(flush_now && flush_thread == t) && bundle_fits(t, specs)) begin
+        ahead_valid = 1'b1;
+        ahead_thread = t;
+        ahead_count = n;
+        rename_if.next_valid = 1'b1;
+        rename_if.next_thread = thread_t'(t);
+        for (int i = 0; i < n; i++) begin
+          rename_if.next_lane_valid[i] = 1'b1;
+          rename_if.next_fu[i] = specs[i].fu;
+        end
       end
     end
   endfunction
@@ -1433,6 +1460,7 @@ module tb_sched;
     flush_now = 1'b0;
     last_need_uops = 0;
     last_need_thread = -1;
+    ahead_valid = 1'b0;
   endfunction
 
   // ===========================================================================
@@ -1462,6 +1490,7 @@ module tb_sched;
       pending_thread_q.delete();
       pending_count_q.delete();
       for (int t = 0; t < NumThreads; t++) pending_q[t].delete();
+      ahead_valid = 1'b0;
     end
   endtask
 
