@@ -115,4 +115,16 @@ No.   Failing case                                  Severity  Fix or reason for 
       Trace-path uops are never captured, so the              are installed.
       full trace never replaces it and the rename
       rate stays low.
+18    A load's cancel is matched a cycle early, in  High      In t+5 the cancel of t+6 is also matched      dsc_sched unit test (dv/unit/dsc_sched),
+      t+5, against the entries alone. A consumer              against the poison that dispatch writes for   case cancel_next: a missed load's chain
+      written in t+5 ready with the load's poison,            each source, from the ready table or a port   broadcasts in t+5 as one consumer waits for
+      or an operand woken in t+5 by a broadcast               bus of that cycle, and against the poison of  it, one is written from the table and one
+      that carries it, is selected in t+6 and                 each port bus that wakes an operand. Every    meets the bus, each counted. Top-level
+      issues with a value that the dropped                    matched operand is written not ready.         replay suites against Spike.
+      producer never wrote.
+20    R3 steers a bundle by registered occupancy    High      R3 places each lane among the entries that    dsc_sched unit test, case near_full: bundles
+      while the bundle in D writes the same free              are neither valid nor given to the bundle in  of both threads fill bank 3 back to back,
+      entries, so the second bundle overwrites the            D, and counts the bundle in D in the bank     one of them held in D, with both events
+      first and its thread hangs.                             occupancy. Its entries stay given until D     counted. The bank assertion that every write
+                                                              writes them or drops the bundle.              in D finds its entry.
 ====  ============================================  ========  ============================================  ============================================

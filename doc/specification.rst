@@ -94,7 +94,8 @@ Q      dsc_tsel               Uop queues, thread select, bundle formation
 R1     dsc_rat, dsc_free,     Map reads and writes, tag allocation, checkpoint
        dsc_ckpt               capture
 R2     dsc_rat                Intra-bundle and trace-local source resolution
-R3     dsc_rat                Renamed bundle to dispatch
+R3     dsc_rat, dsc_disp,     Renamed bundle to dispatch, bank steering and
+       dsc_sched              entry placement
 D      dsc_disp               ROB, scheduler and LSQ-credit allocation, busy
                               marking of new tags
 S      dsc_sched, dsc_replay  Wakeup and select, issue, load shadow and cancel
@@ -729,10 +730,12 @@ every source, and announces each memory uop on the LSQ allocation port. A load
 takes a load credit. A store takes a store credit, and so does an AMO, LR or
 SC, which is announced as a store.
 
-A source whose tag is on a wake bus in the dispatch cycle is written ready with
-the bus poison. Any other source reads the ready table, with the cycle's clear
-removed from its poison, and a source whose ready poison holds a bit of the
-cycle's cancel is written not ready. Within a bundle a younger lane reads an
+A source whose tag is on a wake bus in the dispatch cycle is written ready. The
+bus poison reaches the new operand in the next cycle, as it reaches a waiting
+operand woken by the same bus (section 7.4), and an entry selected in that
+cycle issues with it. Any other source reads the ready table, with the cycle's
+clear removed from its poison, and a source whose ready poison holds a bit of
+the cycle's cancel is written not ready. Within a bundle a younger lane reads an
 older lane's destination as not ready. At the clock edge that ends the D cycle,
 dispatch marks the destination tag of every valid lane busy, which clears its
 ready bit and its ready poison, so every later bundle reads those tags busy.
@@ -766,7 +769,16 @@ Bank  Classes                        Ports
 An ALU uop goes to bank 0 or bank 1. Bank 0 takes the fewest of the bundle's
 ALU uops that leave bank 1 at most one entry ahead of bank 0, within each
 bank's room for the thread (section 5.2). This comparison counts the total
-occupancy of each bank, with the entries of both threads. One integer divide is selected a
+occupancy of each bank, with the entries of both threads.
+
+The steering is made in the bundle's R3 cycle, from the registered occupancy
+of the banks with the lanes of the bundle in D counted as held. In the same
+cycle each bank places the lanes steered to it, in lane order, on its free
+entries in index order. An entry counts as free when it is neither valid nor
+given to the bundle in D, and it stays given until D writes it or drops the
+bundle. D then only writes the entries given to it. A bundle dropped in D, by
+a flush or by the rename hold, keeps its entries out of the next bundle's
+placement for that one cycle, as thread select counts it (section 5.2). One integer divide is selected a
 cycle, on I1 only, and one FP divide or square root, on FP1 only, because the
 execution cluster has one divider of each kind. CSR and ``FuSys`` uops issue on
 I3 with the ALU timing. An AMO, LR or SC issues on ST as a serializing uop. The
@@ -807,7 +819,12 @@ ready entry it can take, over both threads, with the entries of a thread
 demoted by dsc_replay placed after all others. The second port of a bank takes
 the oldest request left after the first port. A uop squashed in a flush cycle
 can still win select on its port in that cycle. The port then issues nothing,
-and no broadcast, reservation or poison bit is made for it.
+and no reservation or poison bit is made for it. A single-cycle uop still
+drives its port's bus in that cycle, which keeps the flush out of the wakeup.
+Every reader of its tag is squashed in the same cycle, and the tag is marked
+busy again when it is next allocated, so the broadcast has no effect. Every
+broadcast that a squashed uop reserved in an earlier cycle is killed, the one
+due in the flush cycle included, whichever cycle the flush arrives in.
 
 An operand comparator is enabled in a cycle in which its entry is valid, its
 operand waits, and a bus of the operand's register class is driven. The
@@ -842,9 +859,10 @@ copy of the bus poison until then. A clear or a cancel in that cycle acts on
 the operand as if its poison were already stored, so no rule below changes. The
 ready table
 keeps, beside each tag's ready bit, the poison of the broadcast that set it, so
-that a uop dispatched during a load's shadow inherits the load's poison. An
-entry selected with nonzero source poison stays allocated until that poison
-clears. A load's entry also stays allocated until its own bit clears. After a
+that a uop dispatched during a load's shadow inherits the load's poison. A uop
+dispatched in the cycle of a broadcast of one of its sources takes the bus
+poison in the same way as a waiting operand. An entry selected with nonzero
+source poison stays allocated until that poison clears. A load's entry also stays allocated until its own bit clears. After a
 miss it stays allocated to the end of the cycle in which the late wakeup of its
 destination arrives, and a missed load without a destination leaves its entry
 when its outcome acts.
@@ -879,6 +897,17 @@ On a cancel the following happens in the same cycle:
 
 The broadcast and completion cycles reserved by a cancelled uop stay reserved
 and are not given to another uop.
+
+The banks take the cancel a cycle ahead, from the replay unit's mask of the
+next cycle. In the cycle before the cancel acts, it is matched against the
+poison that each operand will hold when it acts: the operand's own poison, the
+bus poison that it caught in the previous cycle, the poison of a port bus that
+wakes it in this cycle, and the poison that dispatch writes for a new source
+from the ready table or a port bus. Every matched operand is written not ready
+with no poison, and its entry returns to waiting in the cancel cycle. A
+conflicted load whose own bit is cancelled is likewise found a cycle ahead. The
+cancel mask therefore never reaches request or grant in its own cycle, and the
+outcome is the one stated above.
 
 Within one cycle the ready table applies the cancel first, then the clear, then
 the cycle's broadcasts with their poison, then the late wakeups with zero
