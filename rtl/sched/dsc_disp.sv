@@ -193,7 +193,7 @@ module dsc_disp
   logic [         1:0][BankIndexWidth:0]                     bank_used;
   logic [NumBanks-1:0][  NumThreads-1:0][BankIndexWidth-1:0] bank_room;
   logic [         1:0][  NumThreads-1:0][BankIndexWidth-1:0] steer_count;
-  logic [         1:0][BankIndexWidth-1:0]                   steer_room;
+  logic [         1:0][  NumThreads-1:0][BankIndexWidth-1:0] steer_room;
 
   // A thread can take what the other thread leaves, less that thread's unused share
   function automatic logic [BankIndexWidth-1:0] room_of(logic [BankIndexWidth-1:0] own,
@@ -214,8 +214,9 @@ module dsc_disp
         steer_count[bank][t] = sched_if.count[bank][t]
             + ((held_thread_q == thread_t'(t)) ? BankIndexWidth'(held_lanes_q[bank]) : '0);
       end
-      steer_room[bank] = room_of(steer_count[bank][rename_if.next_thread],
-                                 steer_count[bank][1-rename_if.next_thread]);
+      for (int t = 0; t < NumThreads; t++) begin
+        steer_room[bank][t] = room_of(steer_count[bank][t], steer_count[bank][1-t]);
+      end
       bank_used[bank] = (BankIndexWidth + 1)'(steer_count[bank][0])
           + (BankIndexWidth + 1)'(steer_count[bank][1]);
     end
@@ -264,8 +265,8 @@ module dsc_disp
   localparam int BalanceLimit = 3 * BundleWidth;
 
   logic signed [5:0] used_skew;
-  logic        [2:0] room0;
-  logic        [2:0] room1;
+  logic [NumThreads-1:0][2:0] room0;
+  logic [NumThreads-1:0][2:0] room1;
 
   always_comb begin
     logic signed [7:0] skew;
@@ -277,12 +278,16 @@ module dsc_disp
       skew = -8'(BalanceLimit);
     end
     used_skew = 6'(skew);
-    room0 = (steer_room[0] > BankIndexWidth'(BundleWidth)) ? 3'(BundleWidth) : 3'(steer_room[0]);
-    room1 = (steer_room[1] > BankIndexWidth'(BundleWidth)) ? 3'(BundleWidth) : 3'(steer_room[1]);
+    for (int t = 0; t < NumThreads; t++) begin
+      room0[t] = (steer_room[0][t] > BankIndexWidth'(BundleWidth)) ? 3'(BundleWidth)
+          : 3'(steer_room[0][t]);
+      room1[t] = (steer_room[1][t] > BankIndexWidth'(BundleWidth)) ? 3'(BundleWidth)
+          : 3'(steer_room[1][t]);
+    end
   end
 
-  // The split is worked out from the registered terms for every count of the bundle's ALU,
-  // bank 0 and bank 1 lanes, and the counts of the bundle in R3 only pick one. The bundle
+  // The split is worked out from the registered terms for each thread and every count of the
+  // bundle's ALU, bank 0 and bank 1 lanes, and the bundle in R3 only picks one. The bundle
   // comes late in its cycle, and the arithmetic would not fit behind it.
   function automatic logic signed [5:0] split_of(logic [2:0] alu, logic [2:0] fixed0,
                                                  logic [2:0] fixed1, logic signed [5:0] skew,
@@ -310,7 +315,7 @@ module dsc_disp
     return split;
   endfunction
 
-  logic [BundleWidth:0][BundleWidth:0][BundleWidth:0][BundleWidth:0] split_table;
+  logic [NumThreads-1:0][BundleWidth:0][BundleWidth:0][BundleWidth:0][BundleWidth:0] split_table;
   logic [BundleWidth:0]                                              alu_onehot;
   logic [BundleWidth:0]                                              bank0_onehot;
   logic [BundleWidth:0]                                              bank1_onehot;
@@ -322,9 +327,11 @@ module dsc_disp
     for (int alu = 0; alu <= BundleWidth; alu++) begin
       for (int fixed0 = 0; fixed0 <= BundleWidth - alu; fixed0++) begin
         for (int fixed1 = 0; fixed1 <= BundleWidth - alu - fixed0; fixed1++) begin
-          for (int k = 0; k <= BundleWidth; k++) begin
-            split_table[alu][fixed0][fixed1][k] =
-                split_of(3'(alu), 3'(fixed0), 3'(fixed1), used_skew, room0, room1) == 6'(k);
+          for (int t = 0; t < NumThreads; t++) begin
+            for (int k = 0; k <= BundleWidth; k++) begin
+              split_table[t][alu][fixed0][fixed1][k] = split_of(
+                  3'(alu), 3'(fixed0), 3'(fixed1), used_skew, room0[t], room1[t]) == 6'(k);
+            end
           end
         end
       end
@@ -339,7 +346,7 @@ module dsc_disp
       for (int fixed0 = 0; fixed0 <= BundleWidth; fixed0++) begin
         for (int fixed1 = 0; fixed1 <= BundleWidth; fixed1++) begin
           if (alu_onehot[alu] && bank0_onehot[fixed0] && bank1_onehot[fixed1]) begin
-            split_onehot = split_onehot | split_table[alu][fixed0][fixed1];
+            split_onehot = split_onehot | split_table[rename_if.next_thread][alu][fixed0][fixed1];
           end
         end
       end

@@ -121,16 +121,17 @@ module dsc_disp_ready
         if (!read_tag[lane][s].valid || producer_in_bundle) begin
           read_bus[lane][s] = '0;
         end
-        // The table poison is taken whether or not a bus hits, which keeps the late bus compare
-        // to the ready bit. A tag on a bus is busy in the table, so its table poison is zero.
         if (!read_tag[lane][s].valid || producer_in_bundle) begin
           read_ready[lane][s]  = !read_tag[lane][s].valid;
+          read_poison[lane][s] = '0;
+        end else if (on_bus) begin
+          read_ready[lane][s]  = 1'b1;
           read_poison[lane][s] = '0;
         end else if (ready_q[index] && !(|(poison_q[index] & cancel))) begin
           read_ready[lane][s]  = 1'b1;
           read_poison[lane][s] = poison_q[index] & ~clear;
         end else begin
-          read_ready[lane][s]  = on_bus;
+          read_ready[lane][s]  = 1'b0;
           read_poison[lane][s] = '0;
         end
       end

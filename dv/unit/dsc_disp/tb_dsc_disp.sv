@@ -293,14 +293,12 @@ module tb_dsc_disp;
               if (b < NumIssuePorts) exp_bus[l][s][b] = 1'b1;
             end
           end
-          // A bus hit makes the source ready, and any poison comes from the table
-          exp_ready[l][s]  = ready[slot(src.tag)] && (poison[slot(src.tag)] & cancel) == '0;
-          exp_poison[l][s] = exp_ready[l][s] ? poison[slot(src.tag)] & ~clear : '0;
           if (found) begin
-            exp_ready[l][s] = 1'b1;
             if (lane_valid[l]) bus_reads++;
             continue;
           end
+          exp_ready[l][s]  = ready[slot(src.tag)] && (poison[slot(src.tag)] & cancel) == '0;
+          exp_poison[l][s] = exp_ready[l][s] ? poison[slot(src.tag)] & ~clear : '0;
           if (lane_valid[l] && exp_poison[l][s] != '0) poisoned_reads++;
         end
       end
