@@ -116,31 +116,37 @@ No.   Failing case                                  Severity  Fix or reason for 
       Trace-path uops are never captured, so the              are installed.
       full trace never replaces it and the rename
       rate stays low.
-18    A load's cancel acts in t+6 but is matched    High      In t+5 the known mask is also matched         Top-level assertion that no uop issues with
-      in t+5. A consumer in D in t+5, written                 against the poison that D writes for each     a poison bit cancelled in its cycle, in
-      ready with the load's poison, or an operand             source and against each broadcast lane's      every suite. Top-level cancel-squash suite,
-      woken in t+5 by a broadcast carrying it, is             poison, and every matched operand is written  which counts memory consumers announced in
-      never matched and is selected in t+6.                   not ready.                                    t+5 and ALU broadcasts in t+5 carrying the
-                                                                                                            cancelled bit, against Spike.
+18    A load's cancel is matched a cycle early, in  High      In t+5 the cancel of t+6 is also matched      dsc_sched unit test, case cancel_next: a
+      t+5, against the entries alone. A consumer              against the poison that dispatch writes for   missed load's chain broadcasts in t+5 as one
+      written in t+5 ready with the load's poison,            each source, from the ready table or a port   consumer waits for it, one is written from
+      or an operand woken in t+5 by a broadcast               bus of that cycle, and against the poison of  the table and one meets the bus, each
+      that carries it, is selected in t+6 and                 each port bus that wakes an operand. Every    counted. Top-level assertion that no uop
+      issues with a value that the dropped                    matched operand is written not ready.         issues with a poison bit cancelled in its
+      producer never wrote.                                                                                 cycle, in every suite. Top-level
+                                                                                                            cancel-squash suite, which counts memory
+                                                                                                            consumers announced in t+5 and ALU
+                                                                                                            broadcasts in t+5 carrying the cancelled
+                                                                                                            bit, and the replay suites, against Spike.
 19    With the queue drop moved to cycle 1, the     High      The filtered lane of cycle 0 gives the        Top-level repair suite (smt2), every sampled
       correct-path request of cycle 0 meets a full            resolving thread its request ready and        single trace-exit repair with a held
-      queue and is refused, or its line queues                lookup priority, drops its uop queue and its  checkpoint at 2 cycles. Top-level repair-
-      behind the wrong path and enters R1 in cycle            lookups in F1 and F2, and drops its bundles   bound assertion in every smt2 suite, and the
-      3. A squash in cycle 1 could also drop the              in R1 to D from the select counts. The line   repair and repair-bound suites, which count
-      line after its hit was reported.                        answering the cycle-0 request passes from F2  the checked repairs. Unit tests dsc_tc
-                                                              to the bundle register in cycle 1 and enters  redirect priority and dsc_tsel repairs past
-                                                              R1 in cycle 2.                                dead bundles.
-20    R3 steers a bundle by registered occupancy    High      R3 counts the entries given to the bundle in  Planned: scheduler or dispatch unit test of
-      while the bundle in D writes the same free              D as taken until D writes them or the bundle  back-to-back bundles into one nearly full
-      entries, so the second bundle overwrites the            is squashed.                                  bank, and with D held.
-      first and its thread hangs.
+      queue and is refused, or its line queues                lookup priority, drops its uop queue and its  checkpoint at 2 cycles. Top-level
+      behind the wrong path and enters R1 in cycle            lookups in F1 and F2, and drops its bundles   repair-bound assertion in every smt2 suite,
+      3. A squash in cycle 1 could also drop the              in R1 to D from the select counts. The line   and the repair and repair-bound suites,
+      line after its hit was reported.                        answering the cycle-0 request passes from F2  which count the checked repairs. Unit tests
+                                                              to the bundle register in cycle 1 and enters  dsc_tc redirect priority and dsc_tsel
+                                                              R1 in cycle 2.                                repairs past dead bundles.
+20    R3 steers a bundle by registered occupancy    High      R3 places each lane among the entries that    dsc_sched unit test, case near_full: bundles
+      while the bundle in D writes the same free              are neither valid nor given to the bundle in  of both threads fill bank 3 back to back,
+      entries, so the second bundle overwrites the            D, and counts the bundle in D in the bank     one of them held in D, with both events
+      first and its thread hangs.                             occupancy. Its entries stay given until D     counted. The bank assertion that every write
+                                                              writes them or drops the bundle.              in D finds its entry.
 21    The squash list of cycle 1 left out the       Medium    Both are squashed or killed in cycle 1 by     Top-level assertion that no LSQ notice of a
       bundle in D with its LSQ allocation notices,            the partial flush, which the ROB shows in     thread appears in its flush cycle, in every
       and the kill of reserved broadcasts did not             cycle 1 from the registered resolution. A     suite. Top-level cancel-squash suite, which
       name one reserved by the grant of cycle 1.              wrong-path uop issued in cycle 0 or 1 is      counts mispredicts beside a D-stage bundle
-                                                              dropped by the execution cluster on the       with LSQ notices, and lsq-customer, replay-
-                                                              flush port.                                   branch (smt2) and recovery-random-4, against
-                                                                                                            Spike.
+                                                              dropped by the execution cluster on the       with LSQ notices, and lsq-customer,
+                                                              flush port.                                   replay-branch (smt2) and recovery-random-4,
+                                                                                                            against Spike.
 22    Both threads resolving in one cycle put the   Medium    None. It needs a second lookup port and an    Top-level repair-pairs suite (smt2), which
       second thread's bundle in R1 after cycle 2,             R1 split between threads. It is a missed      times the repair of each thread of a pair at
       above the two-cycle repair target.                      target for that case, listed in the known     the ports, and the repair suite, which
