@@ -543,9 +543,11 @@ module tb_sched;
     end
     need_bank[0] += alu;
     need_bank[1] += alu;
-    margin = (last_need_thread == t) ? last_need_uops : 0;
+    // The bundle in D is not yet in the bank counts, and it takes entries from both threads'
+    // room because the banks place the next bundle beside it
     for (int b = 0; b < NumBanks; b++)
-      if (int'(avail_if.bank_free[b][t]) - margin < need_bank[b]) return 1'b0;
+      if (int'(avail_if.bank_free[b][t]) - last_need_uops < need_bank[b]) return 1'b0;
+    margin = (last_need_thread == t) ? last_need_uops : 0;
     rows_avail = int'(avail_if.tail_slots[t]) + RobCols * int'(avail_if.rows_free) - last_need_uops;
     if (rows_avail < specs.size()) return 1'b0;
     if (int'(avail_if.load_credits[t]) - margin < loads) return 1'b0;
@@ -783,6 +785,14 @@ module tb_sched;
   // Model step, at the falling edge of each cycle
   // ===========================================================================
 
+  // A source that meets a port bus is written with no poison and takes the bus poison in the
+  // next cycle, so the bus poison of this cycle counts as written
+  function automatic poison_t written_poison(int lane, int k);
+    poison_t p = sched_if.entry[lane].src_poison[k];
+    for (int b = 0; b < NumIssuePorts; b++) if (sched_if.src_bus[lane][k][b]) p |= wake_if.poison[b];
+    return p;
+  endfunction
+
   function automatic void check_counts();
     int held[NumBanks][NumThreads];
     foreach (held[b, t]) held[b][t] = 0;
@@ -898,9 +908,9 @@ module tb_sched;
           if (sched_if.entry[i].src_ready[k] != ready)
             fail($sformatf("seq %0d source %0d tag %0d written ready=%0d, model %0d", s, k,
                            ti(r.ren.src_tag[k].tag), sched_if.entry[i].src_ready[k], ready));
-          else if (ready && ((sched_if.entry[i].src_poison[k] ^ poison) & ~cur_clear) != '0)
+          else if (ready && ((written_poison(i, k) ^ poison) & ~cur_clear) != '0)
             fail($sformatf("seq %0d source %0d written poison %h, model %h", s, k,
-                           sched_if.entry[i].src_poison[k], poison));
+                           written_poison(i, k), poison));
           r.op_ready[k] = ready;
           r.op_poison[k] = poison & ~cur_clear;
           r.op_ready_at[k] = ready ? c + 1 : NoCycle;
@@ -935,6 +945,9 @@ module tb_sched;
         exp_tag = q.ren.dst_tag.tag;
         exp_poison = bc_poison(q);
         if (q.squashed || pending_squash(q) || ((bc_poison(q) & cur_cancel) != '0)) dont_care = 1'b1;
+      end else if (flush_now) begin
+        // A single-cycle uop squashed in its grant cycle still drives its bus then
+        dont_care = 1'b1;
       end
       if (dont_care) continue;
       if (wake_if.valid[p] != exp_valid)
