@@ -1642,7 +1642,8 @@ module tb_sched;
       b.push_back(mk(FuMul, xreg(3), xreg(1), xreg(2)));
       b.push_back(mk(FuAlu, xreg(4), xreg(3)));
       first = queue_bundle(0, b);
-      wait_cycles(1);
+      // Announced in R3 one cycle, written in D the next
+      wait_cycles(2);
       if (!rec.exists(first)) wait_quiet(20);
       wait_cycles(1);
       flush_req = rec.exists(first);
