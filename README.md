@@ -77,8 +77,12 @@ The tool flow and tool versions are described in `tools/README.rst`.
 | `make test VARIANT=lite`       | The top-level suites of the lite build (the unit tests do not depend on the build) |
 | `make coverage`                | Line, branch and cover-point coverage of both builds' instrumented test runs, 90% per unit |
 | `make model`                   | Murphi models of the replay protocol (outside CI)      |
+| `make coverage`                | Line, branch and cover-point coverage of both builds' instrumented test runs (`make test COVERAGE=1`) |
+| `make formal`                  | Proofs of the invariants at the reduced configuration, each with its depth or induction |
+| `make formal-planted`          | Deliberate test bugs applied to copies, each of which its proof must catch (outside CI) |
 | `make mutants`                 | Deliberate one-line faults applied to copies, each run against its test |
-| `.ci/run`                      | Installs what it uses, then lint, elab and test of both builds, coverage and the mutants |
+| `make synth`, `make pnr`       | Synthesis at full size and layout (outside CI, see `syn/timing.rst`) |
+| `.ci/run`                      | Installs what it uses, then lint, elab, the tests of both builds with coverage and the proofs, the coverage report and the mutants |
 
 ## Status and Results
 
@@ -88,6 +92,11 @@ committed register write checked against Spike. Mispredict recovery (one-cycle
 repair, walk and partial flush), load misses with selective replay and the
 caps run at the top level in both builds, and the customer's corner cases in
 the builds that hold their units (the trace-cache cases in smt2 only). The
+resolution lanes are registered at the engine's boundary, and a load's cancel
+is matched against the scheduler a cycle before it acts. Line, branch and
+cover-point coverage is collected from the test runs of both builds, and the
+invariants are proved at a reduced size (`doc/verification.rst`, sections 9
+and 10). The
 suites that still fail, every target not yet met and every weakness found are
 listed in `dv/known_issues.txt`, which `doc/verification.rst` includes. The
 state of each feature is given in section "Implementation Status" of
