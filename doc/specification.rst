@@ -1416,4 +1416,7 @@ Load miss and conflict cancel, replay throttle  dsc_sched, dsc_replay       lsq-
 Commit, traps and serializing uops              dsc_rob                     trap-fencei, corner-trap-mid-trace (smt2)
 Power enables, registers and counters           dsc_pm                      reset-preset, comparators, rate-loopN (smt2)
 Resets in mid-traffic                           dsc_top                     reset-rst, reset-rst-2, reset-preset
+Registered resolution lanes                     dsc_replay, dsc_rob,        repair (smt2), repair-bound (smt2),
+                                                dsc_ckpt, dsc_tsel          repair-pairs (smt2), cancel-squash
+Cancel matched a cycle early, R3 placement      dsc_sched, dsc_disp         replay-random-N, cancel-squash, alu-chain
 ==============================================  ==========================  ==============================================
