@@ -154,12 +154,12 @@ module dsc_rename_fv
   assign walk_commit_head_drive = walk_commit_head;
 `else
   logic r1_take;
+  logic full_flush;
   logic mispredict;
-  logic mispredict_q;
-  age_t mispredict_age_q;
 
   assign r1_take    = rst_n && bundle_valid && !flush_valid[0] && !hold[0];
-  assign mispredict = rst_n && resolve_valid[0] && resolve_res[0].mispredict && !flush_valid[0];
+  assign full_flush = flush_valid[0] && flush_all[0];
+  assign mispredict = rst_n && resolve_valid[0] && resolve_res[0].mispredict && !full_flush;
 
   // Thread 0 only
   always_comb begin
@@ -363,24 +363,15 @@ module dsc_rename_fv
     assume (int'(bundle_fp_dsts) == fp_count);
   end
 
-  // The partial flush follows a mispredict by one cycle, and any other flush
-  // is a full one
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mispredict_q <= 1'b0;
-    end else begin
-      mispredict_q     <= mispredict;
-      mispredict_age_q <= resolve_res[0].age;
-    end
-  end
-
+  // The registered lane brings its partial flush in the same cycle, and any
+  // other flush is a full one
   always_comb begin
     if (rst_n) begin
-      if (mispredict_q) begin
+      if (mispredict) begin
         assume (flush_valid[0]);
       end
       if (flush_valid[0] && !flush_all[0]) begin
-        assume (mispredict_q && flush_age[0] == age_t'(mispredict_age_q + 1'b1));
+        assume (mispredict && flush_age[0] == age_t'(resolve_res[0].age + 1'b1));
       end
     end
   end
@@ -453,7 +444,7 @@ module dsc_rename_fv
         age_next_q <= age_t'(age_next_q + age_t'(BundleWidth));
       end
       for (int k = 0; k < NumRefs; k++) begin
-        if (flush_valid[0] && flush_all[0]) begin
+        if (full_flush) begin
           live_q[k] <= 1'b0;
         end else if (resolving && (k == resolved_key ||
                      (resolve_res[0].mispredict && younger_q[k][resolved_key]))) begin
@@ -585,7 +576,6 @@ module dsc_rename_fv
 
   always_comb begin
     if (rst_n && resolve_valid[0]) begin
-      assume (!flush_valid[0]);
       assume (resolve_res[0].rob_id == rob_id_t'(resolved_slot));
       assume (resolved_offset < int'(count_q));
       assume (entry_q[resolved_slot].branch && !entry_q[resolved_slot].resolved);
@@ -600,7 +590,7 @@ module dsc_rename_fv
   logic [2:0] walk_last_q;
   logic recovery;
 
-  assign recovery = mispredict || (flush_valid[0] && flush_all[0]);
+  assign recovery = mispredict || full_flush;
 
   always_comb begin
     walk_lane_valid_drive = '0;
@@ -656,7 +646,7 @@ module dsc_rename_fv
           count = 3'(resolved_offset + 1) - commit_count;
         end
       end
-      if (flush_valid[0] && flush_all[0]) begin
+      if (full_flush) begin
         count = '0;
       end else if (rename.valid && rename.thread == 1'b0) begin
         for (int l = 0; l < BundleWidth; l++) begin
@@ -757,7 +747,7 @@ module dsc_rename_fv
         if (rst_n) begin
           assert (partition_ok[t][c]);
         end
-        if (rst_n && !line_active_q && !mispredict_q) begin
+        if (rst_n && !line_active_q && !mispredict) begin
           assert (speculative_ok[t][c]);
         end
       end
