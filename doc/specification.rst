@@ -1211,19 +1211,21 @@ depths in the following table, where cycle 0 is the reset cycle.
 Proof                      Depth  Longest window within the depth
 =========================  =====  ===================================================
 Restore and serial rename  8      A line of three slots sent one slot a cycle from
-                                  cycle 1 leaves R3 in cycle 5, its last exit
-                                  resolves in cycle 6 and is restored in cycle 7
+                                  cycle 1 leaves R3 in cycle 5, and the registered
+                                  resolution of its last exit is restored in cycle 6
 Invariant 1                8      A tag allocated in cycle 1 leaves R3 in cycle 3,
                                   commits in cycle 4 beside a full flush or a
                                   resolution, and a repair of a branch renamed in
-                                  cycle 1 has restored the map and heads in cycle 6
+                                  cycle 1 has restored the map and heads in cycle 5
 =========================  =====  ===================================================
 
-A walk starts only when both checkpoints of the thread are held, so its branch
-renames in cycle 3 at the earliest and resolves in cycle 6. The walk restores
-the map in cycle 7 and writes it from cycle 8, and a depth of 8 checks cycles 0
-to 7. Invariant 1 is therefore not proved through a walk, which is covered in
-simulation only.
+The resolution lane of these proofs is the one registered at the engine
+boundary, which repairs in its own cycle. A walk starts only when both
+checkpoints of the thread are held, so its branch renames in cycle 3 at the
+earliest and its registered resolution comes in cycle 6. The walk restores the
+map in that cycle and sends its first map write in cycle 7, which shows in the
+map from cycle 8. A depth of 8 checks cycles 0 to 7, so invariant 1 is not
+proved through the map writes of a walk, which are covered in simulation only.
 
 11.2 Scheduling Proof
 ---------------------

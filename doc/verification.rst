@@ -922,8 +922,10 @@ that the threads do not reach each other's state. Their rules are these:
 * a decode group ends at its only control transfer,
 * a resolution names a branch that has left R3, is still in flight and is
   unresolved, with the age and checkpoint reference it left R3 with,
-* a mispredict is followed by a partial flush in the next cycle, and every
-  other flush squashes the whole thread.
+* the resolution lane is the one registered at the engine boundary, and an
+  accepted mispredict on it comes with its partial flush in the same cycle,
+* a full flush in the cycle of a resolution squashes it, and every flush other
+  than a mispredict's squashes the whole thread.
 
 rename_serial has no commits and no walks, and every resolution names a branch
 that holds a checkpoint. The ROB is not included in rename_partition, because
@@ -958,26 +960,29 @@ Id  Proof             Unit          Bug
 10.4 Results
 -----------
 
-The results are given in the following table. The proofs were run by
-``make formal``, two at a time, which took 335 s in all on a machine shared
-with other builds at a load average of 35 to 55 on 8 cores. The planted bugs
-were run by ``dv/formal/run_planted.sh``, the command of
-``make formal-planted``, at a load average of 40 to 80.
+The results are given in the following table. They were measured on the
+proofs with the registered resolution lane, three at a time, by
+``make build/formal/rename_isolation.result build/formal/rename_serial.result
+build/formal/rename_partition.result`` (the rules that ``make formal`` runs),
+which took 265 s in all on a machine shared with other builds at a load
+average of 24 to 37 on 8 cores. The planted bugs were run by
+``make build/formal/rename_planted.result``, the rule of
+``make formal-planted``, in 190 s at the same load.
 
 ================  =============================  =============  ========  =========
 Proof             Size                           Depth          Time (s)  Planted
 ================  =============================  =============  ========  =========
-rename_isolation  8 tags a class, 2 threads,     induction (4)       199  caught
+rename_isolation  8 tags a class, 2 threads,     induction (4)        56  caught
                   3 registers, 2 checkpoints
-rename_serial     The same, traffic on thread 0  8                   133  caught
-rename_partition  The same, traffic on thread 0  8                   284  caught
+rename_serial     The same, traffic on thread 0  8                   265  caught
+rename_partition  The same, traffic on thread 0  8                   234  caught
 ================  =============================  =============  ========  =========
 
-Each planted bug ended in a counterexample, the first in cycle 2 after 93 s
-and the other two in cycle 5 after about 1,300 s each. On the same machine at
-a load average of 40 to 80 the three proofs took up to 1,423 s each, so
-``FORMAL_TIMEOUT`` is set to 1,800 s. The time on 2 idle cores was not
-measured.
+Each planted bug ended in a counterexample, the first in step 2 after 83 s,
+the second in step 4 after 150 s and the third in step 5 after 103 s. Before
+the resolution lane was registered, the three proofs took up to 1,423 s each
+on the same machine at a load average of 40 to 80, so ``FORMAL_TIMEOUT`` is
+set to 1,800 s. The time on 2 idle cores was not measured.
 
 10.5 Scheduler and ROB Proofs
 -----------------------------
