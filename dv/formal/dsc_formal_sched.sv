@@ -9,23 +9,26 @@ module dsc_formal_sched
     input logic rst_n,
 
     // Every input of the bank is free
-    input logic         [              1:0] bank,
-    input logic         [  BundleWidth-1:0] write_valid,
-    input sched_write_t [  BundleWidth-1:0] write_entry,
-    input logic         [ NumWakeBuses-1:0] wake_valid,
-    input ptag_t        [ NumWakeBuses-1:0] wake_tag,
-    input poison_t      [NumIssuePorts-1:0] wake_poison_q,
-    input poison_t                          clear_next,
-    input poison_t                          cancel_next,
-    input poison_t                          miss_next,
-    input logic         [   NumThreads-1:0] demote_next,
-    input logic         [ NumLoadPorts-1:0] bit_ready,
-    input poison_id_t   [ NumLoadPorts-1:0] bit_id,
-    input logic         [   NumThreads-1:0] flush_valid,
-    input logic         [   NumThreads-1:0] flush_all,
-    input age_t         [   NumThreads-1:0] flush_age,
-    input logic         [   NumThreads-1:0] head_valid,
-    input age_t         [   NumThreads-1:0] head_age
+    input logic         [              1:0]                                     bank,
+    input logic         [    BundleWidth:0][BundleWidth-1:0]                    ahead_option,
+    input logic         [    BundleWidth:0]                                     ahead_pick,
+    input logic         [  BundleWidth-1:0]                                     write_valid,
+    input sched_write_t [  BundleWidth-1:0]                                     write_entry,
+    input logic         [  BundleWidth-1:0][    NumSrcs-1:0][NumIssuePorts-1:0] write_bus,
+    input logic         [ NumWakeBuses-1:0]                                     wake_valid,
+    input ptag_t        [ NumWakeBuses-1:0]                                     wake_tag,
+    input poison_t      [NumIssuePorts-1:0]                                     wake_poison,
+    input poison_t                                                              clear_next,
+    input poison_t                                                              cancel_next,
+    input poison_t                                                              miss_next,
+    input logic         [   NumThreads-1:0]                                     demote_next,
+    input logic         [ NumLoadPorts-1:0]                                     bit_ready,
+    input poison_id_t   [ NumLoadPorts-1:0]                                     bit_id,
+    input logic         [   NumThreads-1:0]                                     flush_valid,
+    input logic         [   NumThreads-1:0]                                     flush_all,
+    input age_t         [   NumThreads-1:0]                                     flush_age,
+    input logic         [   NumThreads-1:0]                                     head_valid,
+    input age_t         [   NumThreads-1:0]                                     head_age
 );
 
   // ===========================================================================
@@ -47,23 +50,26 @@ module dsc_formal_sched
   // Bank and its port reservations
   // ===========================================================================
 
-  logic       [BankPorts-1:0]                    issue_valid;
-  logic       [BankPorts-1:0]                    issue_wake;
-  issue_t     [BankPorts-1:0]                    issue;
-  lat_class_e [BankPorts-1:0]                    issue_class;
-  logic       [BankPorts-1:0][NumLatClasses-1:0] class_busy;
+  logic       [    BankPorts-1:0]                    issue_valid;
+  logic       [    BankPorts-1:0]                    issue_wake;
+  issue_t     [    BankPorts-1:0]                    issue;
+  lat_class_e [    BankPorts-1:0]                    issue_class;
+  logic       [    BankPorts-1:0][NumLatClasses-1:0] class_busy;
 
   // The ports take the masks that act this cycle, as the replay unit presents them
-  poison_t                                       clear_q;
-  poison_t                                       cancel_q;
+  poison_t                                           clear_q;
+  poison_t                                           cancel_q;
+  poison_t    [NumIssuePorts-1:0]                    wake_poison_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      clear_q  <= '0;
-      cancel_q <= '0;
+      clear_q       <= '0;
+      cancel_q      <= '0;
+      wake_poison_q <= '0;
     end else begin
-      clear_q  <= clear_next;
-      cancel_q <= cancel_next;
+      clear_q       <= clear_next;
+      cancel_q      <= cancel_next;
+      wake_poison_q <= wake_poison;
     end
   end
 
@@ -71,10 +77,14 @@ module dsc_formal_sched
       .clk          (clk),
       .rst_n        (rst_n),
       .bank         (bank),
+      .ahead_option (ahead_option),
+      .ahead_pick   (ahead_pick),
       .write_valid  (write_valid),
       .write_entry  (write_entry),
+      .write_bus    (write_bus),
       .wake_valid   (wake_valid),
       .wake_tag     (wake_tag),
+      .wake_poison  (wake_poison),
       .wake_poison_q(wake_poison_q),
       .clear_next   (clear_next),
       .cancel_next  (cancel_next),

@@ -28,23 +28,27 @@ module dsc_sched_formal_chk
     input logic         [             1:0]                     bank,
     input logic         [  NumThreads-1:0][BankIndexWidth-1:0] count,
     input logic         [NumLoadPorts-1:0]                     bit_ready,
+    input logic         [   BundleWidth:0][   BundleWidth-1:0] ahead_option,
+    input logic         [   BundleWidth:0]                     ahead_pick,
     input logic         [ BundleWidth-1:0]                     write_valid,
     input sched_write_t [ BundleWidth-1:0]                     write_entry,
     input sched_entry_t [ BundleWidth-1:0]                     lane_payload,
 
     // Entry state
-    input logic    [Entries-1:0]              valid_q,
-    input logic    [Entries-1:0]              issued_q,
-    input logic    [Entries-1:0][Entries-1:0] older_q,
-    input logic    [Entries-1:0]              valid_kept,
-    input logic    [Entries-1:0]              written,
-    input logic    [Entries-1:0]              candidate,
-    input logic    [Entries-1:0]              selected,
-    input logic    [Entries-1:0]              cancel_hit,
-    input logic    [Entries-1:0]              replay_now,
-    input logic    [Entries-1:0]              squash,
-    input logic    [Entries-1:0]              demoted,
-    input poison_t                            cancel,
+    input logic    [Entries-1:0]                  valid_q,
+    input logic    [Entries-1:0]                  issued_q,
+    input logic    [Entries-1:0][    Entries-1:0] older_q,
+    input logic    [Entries-1:0]                  valid_kept,
+    input logic    [Entries-1:0][BundleWidth-1:0] entry_lane_q,
+    input logic    [Entries-1:0]                  given_q,
+    input logic    [Entries-1:0]                  written,
+    input logic    [Entries-1:0]                  candidate,
+    input logic    [Entries-1:0]                  selected,
+    input logic    [Entries-1:0]                  cancel_hit,
+    input logic    [Entries-1:0]                  replay_now,
+    input logic    [Entries-1:0]                  squash,
+    input logic    [Entries-1:0]                  demoted,
+    input poison_t                                cancel,
 
     input sched_entry_t [Entries-1:0] payload_q
 );
@@ -143,15 +147,28 @@ module dsc_sched_formal_chk
   // Dispatch rules
   // ===========================================================================
 
-  // A bundle is of one thread and fits in the entries that the bank reports
-  // free, and each uop goes to a bank with a port for its unit
-  logic [BankIndexWidth:0] count_total;
+  // A bundle is of one thread. Its places are given in R3 from the counts, with the entries
+  // of the bundle in D taken, and D writes only lanes that were given a place. Each uop goes
+  // to a bank with a port for its unit.
   logic [ BundleWidth-1:0] write_thread;
   logic [ BundleWidth-1:0] write_port_ok;
+  logic [ BundleWidth-1:0] ahead_lanes;
+  logic [ BundleWidth-1:0] lane_given;
+  logic [BankIndexWidth:0] count_total;
+  logic [             6:0] taken_total;
 
   assign count_total = (BankIndexWidth + 1)'(count[0]) + (BankIndexWidth + 1)'(count[1]);
+  assign taken_total = 7'(count_total) + 7'($countones(given_q)) + 7'($countones(ahead_lanes));
 
   always_comb begin
+    ahead_lanes = '0;
+    lane_given  = '0;
+    for (int k = 0; k <= BundleWidth; k++) begin
+      ahead_lanes = ahead_lanes | ({BundleWidth{ahead_pick[k]}} & ahead_option[k]);
+    end
+    for (int e = 0; e < Entries; e++) begin
+      lane_given = lane_given | entry_lane_q[e];
+    end
     for (int w = 0; w < BundleWidth; w++) begin
       write_thread[w]  = write_entry[w].payload.thread;
       write_port_ok[w] = lane_payload[w].port_ok != '0;
@@ -160,8 +177,9 @@ module dsc_sched_formal_chk
 
   `DSC_SCHED_ASSUME(m_write_one_thread, 1'b1,
                     (write_valid & write_thread) == '0 || (write_valid & ~write_thread) == '0)
-  `DSC_SCHED_ASSUME(m_write_fits, 1'b1, count_total + (BankIndexWidth + 1)'($countones(write_valid)
-                    ) <= (BankIndexWidth + 1)'(Entries))
+  `DSC_SCHED_ASSUME(m_pick_one, 1'b1, (ahead_pick & (ahead_pick - 1'b1)) == '0)
+  `DSC_SCHED_ASSUME(m_ahead_fits, ahead_lanes != '0, taken_total <= 7'(Entries))
+  `DSC_SCHED_ASSUME(m_write_given, 1'b1, (write_valid & ~lane_given) == '0)
   `DSC_SCHED_ASSUME(m_write_steered, 1'b1, (write_valid & ~write_port_ok) == '0)
 
   // ===========================================================================
@@ -250,6 +268,8 @@ bind dsc_sched_bank dsc_sched_formal_chk #(
     .bank        (bank),
     .count       (count),
     .bit_ready   (bit_ready),
+    .ahead_option(ahead_option),
+    .ahead_pick  (ahead_pick),
     .write_valid (write_valid),
     .write_entry (write_entry),
     .lane_payload(lane_payload),
@@ -257,6 +277,8 @@ bind dsc_sched_bank dsc_sched_formal_chk #(
     .issued_q    (issued_q),
     .older_q     (older_q),
     .valid_kept  (valid_kept),
+    .entry_lane_q(entry_lane_q),
+    .given_q     (given_q),
     .written     (written),
     .candidate   (u_select.candidate),
     .selected    (selected),
