@@ -1245,11 +1245,16 @@ RobRowWidth      6          2
 The scheduler part of invariant 2 is proved on one ``dsc_sched_bank`` with the
 port reservations of its three issue ports (``dsc_sched_port``). The bank
 number is free and stays constant after reset. Wakeups, masks, demotion, load
-bits, flushes and the head ages are free in every cycle. Dispatch writes obey
-three rules, which the proof assumes:
+bits, flushes, the head ages, the port buses' poison and the bus that a
+dispatching source meets are free in every cycle. The previous cycle's bus
+poison is the register of the free one. The places of a bundle in R3 and the
+split that picks among them are free as well. Dispatch obeys four rules, which
+the proof assumes:
 
 * a bundle is of one thread,
-* a bundle takes no more entries than the bank reports free in its counts,
+* the places given in R3 fit in the entries that the counts report free, with
+  the entries given to the bundle in D counted as taken,
+* the bundle in D writes only lanes that were given a place in R3,
 * a uop is written only to a bank with a port for its unit.
 
 The proof shows the following for every entry:
@@ -1265,7 +1270,8 @@ the age matrix, the payload fields fixed at write and the select budget of
 section 7.7 as lemmas, each of which is proved with the rest. The proof
 replaces the clock gate wrapper with a plain connection, because the enable
 latch would need a model with both clock edges. A bank is gated only while it
-holds no entry and takes no write. Each flop that can change in that state is
+holds no entry, has no entry given to the bundle in D and is offered no
+bundle in R3. Each flop that can change in that state is
 rewritten by the next entry write before it is read, so the bank behaves the
 same.
 

@@ -995,14 +995,15 @@ unit testbenches those rules are checked as assertions. The ROB's port rules
 are assumptions of its proof top alone.
 
 The proof parts are given in the following table. The run times were measured
-by ``make formal`` on the shared machine with other proofs running.
+by ``make build/formal/sched_bank.result`` and ``make build/formal/rob.result``
+on the shared machine with other proofs and builds running.
 
 ============  ======================================  ==========  =========
 Part          Size                                    Bound       Time (s)
 ============  ======================================  ==========  =========
-sched bank    One bank of 4 entries, its 3 ports,     induction   114
+sched bank    One bank of 4 entries, its 3 ports,     induction   136
               4 poison bits
-rob           dsc_rob with 4 rows of 4 entries,       depth 6     24
+rob           dsc_rob with 4 rows of 4 entries,       depth 6     33
               resolution and walk lanes idle
 ============  ======================================  ==========  =========
 
@@ -1011,8 +1012,18 @@ steps it does not finish: with Bitwuzla its first six steps took 17 s on the
 shared machine, and its seventh had not ended after 12 minutes (with Yices
 the sixth step alone took 5 minutes). The shortfall is listed in the known
 issues. The 6-step run took 24 s on an otherwise idle machine, and its planted
-bug runs at 9 steps, where the counterexample is found in step 6. The bank
-proof and its three planted bugs together took 3.5 minutes.
+bug runs at 9 steps, where the counterexample is found in step 6 after 109 s.
+The bank proof and its three planted bugs took 2.3 minutes together, run with
+two jobs by ``make build/formal/sched_bank.result
+build/formal/sched_planted.result``. Each planted bank bug is caught within 6
+steps in about 20 s.
+
+The bank's dispatch rules follow the placement in R3. The places of a bundle
+are free inputs of the proof top, and the fit rule counts the entries given to
+the bundle in D as taken. The fit rule is assumed only in a cycle that places
+a bundle, because an assumption on the counts alone would hide a count fault
+(the planted bug sched-free-once was not caught while it held in every
+cycle).
 
 Each part has a deliberate test bug in ``dv/formal/planted_sched.tsv``. The
 bugs are applied to a copy under ``build/formal/planted/``, never to the
