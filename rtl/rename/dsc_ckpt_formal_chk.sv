@@ -75,7 +75,7 @@ module dsc_ckpt_formal_chk
   heads_t [NumThreads-1:0][1:0] line_heads_q;
   map_t [NumThreads-1:0][CkptsPerThread-1:0][TraceExits-1:0] exit_map_q;
   heads_t [NumThreads-1:0][CkptsPerThread-1:0][TraceExits-1:0] exit_heads_q;
-  ckpt_ref_t [NumThreads-1:0] repair_ref_q;
+  ckpt_ref_t [NumThreads-1:0] repair_ref;
 
   map_t [1:0] line_map;
   heads_t [1:0] line_heads;
@@ -121,12 +121,9 @@ module dsc_ckpt_formal_chk
     end
   end
 
+  // The registered resolution repairs in its own cycle
   for (genvar t = 0; t < NumThreads; t++) begin : g_serial
-    always_ff @(posedge clk) begin
-      if (resolve_valid[t] && resolve_res[t].mispredict) begin
-        repair_ref_q[t] <= resolve_res[t].ckpt;
-      end
-    end
+    assign repair_ref[t] = resolve_res[t].ckpt;
   end
 
   // A decode group checkpoint holds the map and heads after the whole group
@@ -145,9 +142,9 @@ module dsc_ckpt_formal_chk
   logic [NumThreads-1:0] heads_equal;
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_equal
-    assign map_equal[t] = restore_map[t] == exit_map_q[t][repair_ref_q[t].id][repair_ref_q[t].exit];
+    assign map_equal[t] = restore_map[t] == exit_map_q[t][repair_ref[t].id][repair_ref[t].exit];
     assign heads_equal[t] =
-        restore_head[t] == exit_heads_q[t][repair_ref_q[t].id][repair_ref_q[t].exit];
+        restore_head[t] == exit_heads_q[t][repair_ref[t].id][repair_ref[t].exit];
   end
 
   // ===========================================================================
