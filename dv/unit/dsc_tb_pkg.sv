@@ -42,6 +42,17 @@ package dsc_tb_pkg;
   endfunction
 
   // ===========================================================================
+  // Resolution lane
+  // ===========================================================================
+
+  // The boundary drops a lane that a flush of its own cycle squashes, a full
+  // flush or one older than the resolution, before it registers the lane
+  function automatic bit lane_kept(bit valid, bit flush_valid, bit flush_all, age_t flush_age,
+                                   age_t age);
+    return valid && !(flush_valid && (flush_all || !age_younger(flush_age, age)));
+  endfunction
+
+  // ===========================================================================
   // Error log
   // ===========================================================================
 

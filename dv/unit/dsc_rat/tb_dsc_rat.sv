@@ -22,6 +22,7 @@ module tb_dsc_rat;
   dsc_release_if releases ();
   dsc_flush_if flush ();
   dsc_resolve_if resolve ();
+  dsc_resolve_if resolve_lane ();
   dsc_walk_if walk ();
   dsc_avail_if avail ();
   dsc_event_if events ();
@@ -39,6 +40,15 @@ module tb_dsc_rat;
       .map_events (events),
       .ckpt_events(events)
   );
+
+  // Captured lane
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NumThreads; t++) begin
+      resolve.valid[t] <= rst_n && lane_kept(resolve_lane.valid[t], flush.valid[t], flush.all[t],
+                                             flush.age[t], resolve_lane.res[t].age);
+      resolve.res[t]   <= resolve_lane.res[t];
+    end
+  end
 
   assign walk.lane_valid = '0;
   assign walk.lane       = '0;
@@ -329,10 +339,14 @@ module tb_dsc_rat;
 
   pending_res_t res_queue[NumThreads][$];
 
-  // Repair of a thread: its resolution cycle, then its second cycle
+  // Repair of a thread: the resolution at the port, then the captured lane
+  // with its partial flush
   bit repair_now[NumThreads];
   bit repair_second[NumThreads];
   logic [31:0] repair_uid[NumThreads];
+  logic [31:0] repair_uid_q[NumThreads];
+  age_t repair_age[NumThreads];
+  age_t repair_age_q[NumThreads];
   int mispredict_percent = 0;
   bit branch_enable = 1'b1;
   longint repairs = 0;
@@ -655,8 +669,8 @@ module tb_dsc_rat;
     flush.all            = '0;
     flush.age            = '0;
     flush.invalidate     = 1'b0;
-    resolve.valid        = '0;
-    resolve.res          = '0;
+    resolve_lane.valid   = '0;
+    resolve_lane.res     = '0;
   endfunction
 
   // Inputs of the cycle ending at the next rising edge
@@ -695,6 +709,14 @@ module tb_dsc_rat;
       end
     end
 
+    // Partial flush beside the captured mispredict; a full flush takes its place
+    for (int t = 0; t < NumThreads; t++) begin
+      if (repair_second[t] && !flush_thread[t]) begin
+        flush.valid[t] = 1'b1;
+        flush.age[t]   = repair_age_q[t];
+      end
+    end
+
     // Bundle: a random ready thread, sometimes a bubble
     count         = 0;
     bundle_thread = rnd_range(0, NumThreads - 1);
@@ -722,11 +744,6 @@ module tb_dsc_rat;
       $display("cycle %0d count %0d work %0d free %0d/%0d rob %0d", cycle, count, work[0].size(),
                free_fifo[0][0].size(), free_fifo[0][1].size(), rob[0].size());
     end
-    // Thread select is held in a repair's resolution cycle, so R1 holds no
-    // bundle of the repairing thread in repair cycle 1
-    if (count > 0 && repair_second[bundle_thread]) begin
-      count = 0;
-    end
     if (count > 0) begin
       int need[2];
       need = '{0, 0};
@@ -752,15 +769,16 @@ module tb_dsc_rat;
           )) begin
         int pick;
         pick                      = rnd_range(0, res_queue[t].size() - 1);
-        resolve.valid[t]          = 1'b1;
-        resolve.res[t].ckpt       = res_queue[t][pick].ckpt;
-        resolve.res[t].rob_id     = rob_id_t'(rnd());
-        resolve.res[t].age        = age_t'(rnd());
-        resolve.res[t].mispredict = chance(mispredict_percent);
+        resolve_lane.valid[t]          = 1'b1;
+        resolve_lane.res[t].ckpt       = res_queue[t][pick].ckpt;
+        resolve_lane.res[t].rob_id     = rob_id_t'(rnd());
+        resolve_lane.res[t].age        = age_t'(rnd());
+        resolve_lane.res[t].mispredict = chance(mispredict_percent);
         unresolved.delete(int'(res_queue[t][pick].uid));
-        if (resolve.res[t].mispredict) begin
+        if (resolve_lane.res[t].mispredict) begin
           repair_now[t] = 1'b1;
           repair_uid[t] = res_queue[t][pick].uid;
+          repair_age[t] = resolve_lane.res[t].age;
         end
         res_queue[t].delete(pick);
       end
@@ -829,9 +847,9 @@ module tb_dsc_rat;
     expect_t e;
     trace = bundle_trace;
 
-    // Outputs seen in this cycle; a repair squashes the thread's bundles
+    // Outputs seen in this cycle; the partial flush squashes the thread's bundles
     for (int t = 0; t < NumThreads; t++) begin
-      if ((repair_now[t] || repair_second[t]) && rename.valid && rename.thread == thread_t'(t)) begin
+      if (repair_second[t] && rename.valid && rename.thread == thread_t'(t)) begin
         fail($sformatf("cycle %0d thread %0d: bundle left rename during its repair", cycle, t));
       end
     end
@@ -842,8 +860,7 @@ module tb_dsc_rat;
     end
 
     // Model: rename in R1, then flush, then releases landing at the edge
-    if (!in_reset && count > 0 && !flush_thread[bundle_thread] && !repair_now[bundle_thread] &&
-        !repair_second[bundle_thread]) begin
+    if (!in_reset && count > 0 && !flush.valid[bundle_thread]) begin
       e = model_rename(bundle_thread, trace, lanes, count, first_uses);
       expected[bundle_thread].push_back(e);
       consume(bundle_thread, count);
@@ -868,12 +885,13 @@ module tb_dsc_rat;
       end
     end
     for (int t = 0; t < NumThreads; t++) begin
-      repair_second[t] = 1'b0;
-      if (repair_now[t]) begin
-        model_repair(t, repair_uid[t]);
-        repair_second[t] = 1'b1;
+      if (repair_second[t] && !flush_thread[t]) begin
+        model_repair(t, repair_uid_q[t]);
         repairs++;
       end
+      repair_second[t] = repair_now[t] && !flush_thread[t];
+      repair_uid_q[t]  = repair_uid[t];
+      repair_age_q[t]  = repair_age[t];
       if (flush_thread[t]) begin
         model_flush(t);
         res_queue[t].delete();
@@ -895,10 +913,6 @@ module tb_dsc_rat;
   // Renamed bundle and free counts against the model
   function automatic void check_outputs();
     for (int t = 0; t < NumThreads; t++) begin
-      // The model returns a repair's tags a cycle before the lists do
-      if (repair_second[t]) begin
-        continue;
-      end
       if (avail.int_free[t] != 8'(free_fifo[t][0].size()) ||
           avail.fp_free[t] != 8'(free_fifo[t][1].size())) begin
         fail($sformatf(
