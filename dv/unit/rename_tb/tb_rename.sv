@@ -21,6 +21,7 @@ module tb_rename;
   dsc_release_if releases ();
   dsc_flush_if flush ();
   dsc_resolve_if resolve ();
+  dsc_resolve_if resolve_lane ();
   dsc_walk_if walk ();
   dsc_avail_if avail ();
   dsc_event_if map_events ();
@@ -41,6 +42,15 @@ module tb_rename;
       .ckpt_events(ckpt_events),
       .hold       (hold)
   );
+
+  // Captured lane
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NumThreads; t++) begin
+      resolve.valid[t] <= rst_n && dsc_tb_pkg::lane_kept(
+          resolve_lane.valid[t], flush.valid[t], flush.all[t], flush.age[t], resolve_lane.res[t].age);
+      resolve.res[t]   <= resolve_lane.res[t];
+    end
+  end
 
   // ===========================================================================
   // Stream of one thread, as thread select would hand it over
@@ -111,6 +121,11 @@ module tb_rename;
   int repairs = 0;
   int repair_events = 0;
   int returned[NumThreads][2];
+
+  // A bundle in R1 beside the resolution at the port renames and allocates,
+  // because rename sees the mispredict a cycle later
+  int squashed_cycle[NumThreads] = '{-100, -100};
+  int squashed_dsts[NumThreads][2];
   int repairs_in_flight = 0;
 
   // Walks: this testbench answers the walk port as the ROB would
@@ -772,8 +787,8 @@ module tb_rename;
     releases.fp_tag = '0;
     releases.int_commits = '0;
     releases.fp_commits = '0;
-    resolve.valid = '0;
-    resolve.res = '0;
+    resolve_lane.valid = '0;
+    resolve_lane.res = '0;
     flush.valid = '0;
     flush.all = '0;
     flush.age = '0;
@@ -797,18 +812,19 @@ module tb_rename;
   // Correct resolution of the uop at a window position
   task automatic resolve_now(int t, int i, bit squashed);
     int record = model.window[t][i].ckpt_record;
-    resolve.valid[t] = 1'b1;
-    resolve.res[t] = '0;
-    resolve.res[t].rob_id = rob_id_t'($urandom);
-    resolve.res[t].age = age_t'(ages[t][i]);
-    resolve.res[t].mispredict = 1'b0;
-    resolve.res[t].taken = 1'($urandom);
-    resolve.res[t].target = pc_t'($urandom);
+    resolve_lane.valid[t] = 1'b1;
+    resolve_lane.res[t] = '0;
+    resolve_lane.res[t].rob_id = rob_id_t'($urandom);
+    resolve_lane.res[t].age = age_t'(ages[t][i]);
+    resolve_lane.res[t].mispredict = 1'b0;
+    resolve_lane.res[t].taken = 1'($urandom);
+    resolve_lane.res[t].target = pc_t'($urandom);
     // The resolution echoes the reference the uop carried out of rename
-    if (model.window[t][i].seen) resolve.res[t].ckpt = model.window[t][i].seen_ckpt;
-    else if (record >= 0) resolve.res[t].ckpt.valid = 1'b1;
+    if (model.window[t][i].seen) resolve_lane.res[t].ckpt = model.window[t][i].seen_ckpt;
+    else if (record >= 0) resolve_lane.res[t].ckpt.valid = 1'b1;
+    // The checkpoint unit acts on the captured lane, a cycle after the port
     if (!squashed) begin
-      model.resolve(t, i, cycle);
+      model.resolve(t, i, cycle + 1);
       resolutions++;
     end
     if (ckpt_trace && record >= 0)
@@ -817,8 +833,8 @@ module tb_rename;
           cycle,
           t,
           record,
-          resolve.res[t].ckpt.id,
-          resolve.res[t].ckpt.exit,
+          resolve_lane.res[t].ckpt.id,
+          resolve_lane.res[t].ckpt.exit,
           model.records[record].pending,
           model.live_ckpts(
               t
@@ -838,7 +854,7 @@ module tb_rename;
   task automatic repair_now(int t, int i);
     int keep = i + 1;
     resolve_now(t, i, 1'b0);
-    resolve.res[t].mispredict = 1'b1;
+    resolve_lane.res[t].mispredict = 1'b1;
     returned[t][0] = model.free_count(t, ClassInt);
     returned[t][1] = model.free_count(t, ClassFp);
     model.squash_after(t, i, cycle);
@@ -926,7 +942,7 @@ module tb_rename;
   endtask
 
   // A bundle selected before the resolution reaches R1 in cycle 0 and is squashed
-  task automatic present_squashed(int t, int n);
+  task automatic present_squashed(int t, int n, output int live_firsts);
     expect_bundle_t e;
     bundle.valid = 1'b1;
     bundle.thread = thread_t'(t);
@@ -934,6 +950,7 @@ module tb_rename;
     bundle.ctx = ctx_t'($urandom);
     bundle.int_dsts = '0;
     bundle.fp_dsts = '0;
+    live_firsts = 0;
     for (int i = 0; i < BundleWidth; i++) bundle.lane[i] = junk_lane();
     for (int i = 0; i < n; i++) begin
       bundle.lane[i] = stream[t][i].lane;
@@ -941,7 +958,10 @@ module tb_rename;
         if (stream[t][i].lane.uop.dst.areg.fp) bundle.fp_dsts++;
         else bundle.int_dsts++;
       end
+      for (int k = 0; k < NumSrcs; k++) if (stream[t][i].lane.tsrc[k].kind == SrcLiveFirst) live_firsts++;
     end
+    squashed_cycle[t] = cycle;
+    squashed_dsts[t] = '{int'(bundle.int_dsts), int'(bundle.fp_dsts)};
     e.r1_cycle = cycle;
     e.thread = t;
     e.drop = DropMust;
@@ -1062,7 +1082,8 @@ module tb_rename;
         n = take_count(t);
         if (n > 0 && mispredict_at[t] >= 0) begin
           if (chance(50)) begin
-            present_squashed(t, n);
+            present_squashed(t, n, reads_expected[t]);
+            if (!bundle.trace) reads_expected[t] = 0;
             squashed_bundle = 1'b1;
             bundle_thread = t;
           end
@@ -1157,6 +1178,10 @@ module tb_rename;
       if (cycle == repair_cycle[t] + 1) begin
         free_before[t][0] -= returned[t][0];
         free_before[t][1] -= returned[t][1];
+        if (squashed_cycle[t] == repair_cycle[t]) begin
+          free_before[t][0] -= squashed_dsts[t][0];
+          free_before[t][1] -= squashed_dsts[t][1];
+        end
       end
       if (walk_cycle[t] >= 0 && cycle > walk_cycle[t]) begin
         free_before[t][0] = avail.int_free[t];
