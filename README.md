@@ -75,7 +75,6 @@ The tool flow and tool versions are described in `tools/README.rst`.
 | `make elab VARIANT=smt2`       | Synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
 | `make test VARIANT=smt2`       | Unit tests, harness tests and the top-level suites, ending with `N passed, N failed` |
 | `make test VARIANT=lite`       | The top-level suites of the lite build (the unit tests do not depend on the build) |
-| `make coverage`                | Line, branch and cover-point coverage of both builds' instrumented test runs, 90% per unit |
 | `make model`                   | Murphi models of the replay protocol (outside CI)      |
 | `make coverage`                | Line, branch and cover-point coverage of both builds' instrumented test runs (`make test COVERAGE=1`) |
 | `make formal`                  | Proofs of the invariants at the reduced configuration, each with its depth or induction |
@@ -112,14 +111,14 @@ The following results were measured, each by the make target named.
 | Map reads per trace-path uop, rate loops               | 0.27 to 0.63 (target 0.7 at most)        | `make top-rate-loop<N>`            |
 | Map reads per trace-path uop, divide-chain program     | 0.785 (target 0.7 at most, missed)       | `make top-comparators`             |
 | Trace-cache hit fraction in the rate windows           | 1.000                                    | `make top-rate-loop<N>`            |
-| Comparators enabled, scheduler half full (64 of 96)    | 12.5% smt2, 10.6% lite (target under 40%) | `make top-comparators`            |
-| Repair latency, single trace-exit repairs with a checkpoint | 2 cycles in all 242 (target 2)       | `make top-repair`                  |
-| Other thread's rename rate during repairs              | 137% of its rate outside them (target 90%) | `make top-repair`                |
+| Comparators enabled, scheduler half full (64 of 96)    | 14.5% smt2 (target under 40%)            | `make top-comparators`             |
+| Repair latency, single trace-exit repairs with a checkpoint | 2 cycles in all 261 sampled (target 2); 42 of 2,036 checked at the ports miss it | `make top-repair`, `make top-repair-bound` |
+| Other thread's rename rate during repairs              | 137.6% of its rate outside them (target 90%) | `make top-repair`              |
 | Walk rate with the checkpoints exhausted               | 5.76 ROB entries and 5.65 uops a cycle over 19 walks, each in 2 + ceil(n/6) cycles (specified 6) | `make top-recovery-walk` |
 | Thread 1's issue rate with thread 0 demoted, and without the throttle | 2.73 and 2.67 uops a cycle | `make top-replay-throttle`      |
 | Line and branch coverage of the shipped RTL, partial run (smt2, 7 unit testbenches, 14 suites) | 99.7% of lines and 98.7% of branches, every unit over 94% (target 90%) | `make coverage` |
 | Replay models, pipeline and messages                   | 617,522 and 1,830,839 states, no error   | `make model`                       |
-| Whole engine, synthesis before layout at 2.5 ns        | 1,293,027 cells, worst slack -794 ps, layout estimate -243 ps | `make synth`  |
+| Whole engine, synthesis before layout at 2.5 ns        | smt2 1,268,229 cells, worst slack -279 ps, layout estimate -41 ps; lite -519 ps and -189 ps | `make synth`, `make synth VARIANT=lite` |
 | Synthesis of the units at 2.5 ns                       | `syn/timing.rst`                         | `make synth SYNTH_TOP=<unit>`      |
 | Layout of dsc_pm at both corners                       | routed, no DRC error, setup +438 ps, hold +1 ps | `make pnr PNR_TOP=dsc_pm`   |
 
