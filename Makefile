@@ -34,7 +34,7 @@ COVERAGE_VFLAGS := --coverage-line --coverage-user
 COVERAGE_DATA = $(abspath $(BUILD)/coverage/$(VARIANT))
 coverage_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COVERAGE_DATA)/$(1).dat)
 
-TEST_TIMEOUT ?= 1800
+TEST_TIMEOUT ?= 3600
 MUTANT_TIMEOUT ?= 900
 
 # =============================================================================
@@ -162,9 +162,10 @@ endif
 TESTS := $(strip $(UNIT_TESTS) $(TOP_TESTS) $(EXTRA_TESTS))
 
 # Scheduling. The top-level model is built once, ahead of the suites that
-# share it. The unit testbenches run in a lane of their own at a lower
-# priority, because each of their builds compiles in parallel too, and beside
-# the model they would hold its compile back. The longest tests start first.
+# share it. The unit testbenches run in a lane of their own, UNIT_JOBS at a
+# time, at the suites' priority, because at a lower one the instrumented
+# builds of the coverage run starved behind the suites and timed out. The
+# longest tests start first.
 UNIT_JOBS ?= 4
 FIRST_TESTS := $(TOP_LONG_SUITES) test-rename_tb
 LANE_TESTS := $(UNIT_TESTS) $(EXTRA_TESTS)
@@ -196,7 +197,7 @@ $(TEST_DIR)/model.built:
 $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(MODEL_TESTS))): | $(TEST_DIR)/model.built
 
 $(TEST_DIR)/unit.lane: FORCE
-	@nice -n 10 $(MAKE) --no-print-directory -j $(UNIT_JOBS) $(call result_files,$(LANE_TESTS))
+	@$(MAKE) --no-print-directory -j $(UNIT_JOBS) $(call result_files,$(LANE_TESTS))
 
 # A test that times out or fails to build fails
 $(TEST_DIR)/%.result: FORCE

@@ -563,11 +563,12 @@ other once both have ended.
 Within ``make test`` the top-level model is built once, before the suites that
 share it start. Each build's model has a lock of its own, so the two models
 can compile at the same time. The unit testbenches run in a lane of their own,
-``UNIT_JOBS`` (4) at a time at nice 10, because each of their builds compiles
-in parallel too and would otherwise hold the model's compile back. The suites
-of ``TOP_LONG_SUITES`` and ``test-rename_tb`` start first. A test fails as
-timed out after ``TEST_TIMEOUT`` (1,800 s), and a top-level run fails at
-1,000,000 cycles.
+``UNIT_JOBS`` (4) at a time, at the same priority as the suites. At nice 10
+the instrumented builds of the coverage run starved behind the suites, and
+test-rename_tb and test-dsc_disp timed out after 1,800 s in a run of
+``.ci/run``. The suites of ``TOP_LONG_SUITES`` and ``test-rename_tb`` start
+first. A test fails as timed out after ``TEST_TIMEOUT`` (3,600 s), and a
+top-level run fails at 1,000,000 cycles.
 
 8.1 Step Times
 --------------
