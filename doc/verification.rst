@@ -599,8 +599,29 @@ formal                -  Not in that run
 
 The aim of ten minutes for lint, elab and test, and the aim of half an hour
 once coverage, formal and mutants join, are both missed. Lint, elab and test
-took 1,512 s in this run. The run with coverage instruments both test steps
-(section 8.5) and has not been timed on a clean clone.
+took 1,512 s in this run.
+
+The run with coverage instruments both test steps (section 8.5) and runs the
+proofs beside them, with lint and elab in front. One rehearsal of it on a clean
+clone with an empty home folder, on a machine that other jobs did not share,
+gave the figures in the following table. Its test steps had not ended after 40
+minutes, so the run was not timed to its end. In it ``test-rename_tb`` and
+``test-dsc_disp`` timed out after 1,800 s in the unit lane at nice 10. The
+lane now runs at the suites' priority and a test times out after 3,600 s, a
+setting that has not yet run through ``.ci/run``.
+
+===========  ==========  ====================================================
+Step         Time (s)    Note
+===========  ==========  ====================================================
+install              27
+lint-smt2            59  In front, with the tests and proofs behind
+elab-smt2            12
+lint-lite            54
+elab-lite            12
+formal              182  Beside the tests; the five proofs, two at a time
+test-smt2             -  Instrumented model built in 481 s
+test-lite             -  Instrumented model built in 422 s
+===========  ==========  ====================================================
 
 8.2 Top-Level Suites
 --------------------
