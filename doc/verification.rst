@@ -618,7 +618,7 @@ lint-smt2            59  In front, with the tests and proofs behind
 elab-smt2            12
 lint-lite            54
 elab-lite            12
-formal              182  Beside the tests; the five proofs, two at a time
+formal              194  Beside the tests; the five proofs, two at a time
 test-smt2             -  Instrumented model built in 481 s
 test-lite             -  Instrumented model built in 422 s
 ===========  ==========  ====================================================
