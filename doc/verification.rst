@@ -394,10 +394,12 @@ corner-simultaneous-walk  smt2   12,592 repairs checked, 2,691 missed the bound,
                                  of 289 first threads of a pair (counted only)
 alu-chain                 smt2   43,428 back-to-back ALU pairs
 alu-chain                 lite   41,504 back-to-back ALU pairs
-cancel-squash             smt2   185 consumers announced before the cancel, 501 poisoned
-                                 wakeups, no mispredict beside an LSQ notice (fails)
-cancel-squash             lite   106 consumers announced before the cancel, 462 poisoned
-                                 wakeups, no mispredict beside an LSQ notice (fails)
+cancel-squash             smt2   Passes with the registered resolution; before it, 185
+                                 consumers announced before the cancel, 501 poisoned
+                                 wakeups and no mispredict beside an LSQ notice (failed)
+cancel-squash             lite   Passes with the registered resolution; before it, 106
+                                 consumers announced before the cancel, 462 poisoned
+                                 wakeups and no mispredict beside an LSQ notice (failed)
 ========================  =====  ========================================================
 
 =================
@@ -443,10 +445,10 @@ Case   Test                                               State
        suite; cancel-squash suite
 19     a_repair_bound in every smt2 suite; repair,        run, repair-bound
        repair-bound and repair-pairs suites               failing
-20     Scheduler or dispatch unit test of back-to-back    planned
+20     dsc_sched unit test near_full, back-to-back        run
        bundles into one nearly full bank
-21     a_no_notice_in_flush in every top-level suite;     run, cancel-squash
-       cancel-squash suite                                failing
+21     a_no_notice_in_flush in every top-level suite;     run
+       cancel-squash suite
 22     repair-pairs suite, repair latency of the second   run
        thread of a pair
 =====  =================================================  =================
