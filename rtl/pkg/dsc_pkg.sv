@@ -13,10 +13,11 @@ package dsc_pkg;
   localparam int XlenWidth       = 64;
 
   // ===========================================================================
-  // Reduced registers and checkpoints for proofs
+  // Sizes of the renamed state
   // ===========================================================================
 
-  // x1, x2 and f0 are renamed, over 8 tags of each class
+  // DSC_SMALL is the proofs' size: x1, x2 and f0 over 8 tags of each class,
+  // 2 checkpoints a thread, 4 entries a bank and 4 ROB rows
 `ifdef DSC_SMALL
   localparam int NumIntArchRegs  = 2;
   localparam int NumFpArchRegs   = 1;
@@ -26,18 +27,26 @@ package dsc_pkg;
   localparam int PregIndexWidth  = 3;
   localparam int CkptsPerThread  = 2;
   localparam int CkptIdWidth     = 1;
-`endif
-
-`ifndef DSC_SMALL
-  // Architectural registers: x1..x31 and f0..f31 are renamed
+  localparam int BankEntries     = 4;
+  localparam int PoisonWidth     = 4;
+  localparam int PoisonIdWidth   = 2;
+  localparam int RobRows         = 4;
+  localparam int RobRowWidth     = 2;
+`else
+  // x1..x31 and f0..f31, each thread owning half of each class
   localparam int NumIntArchRegs  = 31;
   localparam int NumFpArchRegs   = 32;
   localparam int ArchIndexWidth  = 6;
-
-  // Physical registers, each thread owns half of each class
   localparam int NumIntPregs     = 256;
   localparam int NumFpPregs      = 192;
   localparam int PregIndexWidth  = 8;
+  localparam int CkptsPerThread  = 16;
+  localparam int CkptIdWidth     = 4;
+  localparam int BankEntries     = 24;
+  localparam int PoisonWidth     = 16;
+  localparam int PoisonIdWidth   = 4;
+  localparam int RobRows         = 56;
+  localparam int RobRowWidth     = 6;
 `endif
 
   localparam int NumArchRegs     = NumIntArchRegs + NumFpArchRegs;
@@ -73,27 +82,6 @@ package dsc_pkg;
   // Map table ports
   localparam int RatReadPorts    = 12;
   localparam int RatWritePorts   = 6;
-
-`ifndef DSC_SMALL
-  // Checkpoints
-  localparam int CkptsPerThread  = 16;
-  localparam int CkptIdWidth     = 4;
-`endif
-
-  // Scheduler, poison and ROB sizes. DSC_SMALL shrinks them for the proofs.
-`ifdef DSC_SMALL
-  localparam int BankEntries     = 4;
-  localparam int PoisonWidth     = 4;
-  localparam int PoisonIdWidth   = 2;
-  localparam int RobRows         = 4;
-  localparam int RobRowWidth     = 2;
-`else
-  localparam int BankEntries     = 24;
-  localparam int PoisonWidth     = 16;
-  localparam int PoisonIdWidth   = 4;
-  localparam int RobRows         = 56;
-  localparam int RobRowWidth     = 6;
-`endif
 
   // Reorder buffer
   localparam int RobCols         = 4;
@@ -149,16 +137,6 @@ package dsc_pkg;
   localparam int ImmWidth        = 21;
   localparam int OpWidth         = 8;
   localparam int CauseWidth      = 6;
-
-  // ===========================================================================
-  // Reduced configuration for proofs
-  // ===========================================================================
-
-  localparam int FvNumArchRegs   = 3;
-  localparam int FvPregsPerClass = 8;
-  localparam int FvBankEntries   = 4;
-  localparam int FvCkptsPerThread = 2;
-  localparam int FvRobRows       = 4;
 
   // ===========================================================================
   // Scalar types
