@@ -787,7 +787,7 @@ module tb_dsc_disp;
   sched_write_t [BundleWidth-1:0] seen_entry;
   logic [BundleWidth-1:0][NumSrcs-1:0][NumIssuePorts-1:0] seen_bus;
 
-  task automatic step();
+  task automatic cycle();
     @(negedge clk);
     rst_n = rst_next;
     m.rst = rst_n;
@@ -841,6 +841,28 @@ module tb_dsc_disp;
     end
     m.cyc++;
   endtask
+
+  // ===========================================================================
+  // Cycle engine
+  // ===========================================================================
+
+  // Each call of a task gets its own copy in the C++, and a task that uses the
+  // testbench's variables cannot be kept out of line. Only the process below
+  // runs the cycle, so the sequence requests steps and never calls it.
+  bit step_due = 1'b0;
+
+  task automatic step();
+    step_due = 1'b1;
+    wait (!step_due);
+  endtask
+
+  initial begin
+    forever begin
+      wait (step_due);
+      cycle();
+      step_due = 1'b0;
+    end
+  end
 
   task automatic apply_reset(int cycles);
     rst_next = 1'b0;
