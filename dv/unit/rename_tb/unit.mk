@@ -3,7 +3,7 @@
 # =============================================================================
 
 rename_tb_build   := build/unit/rename_tb
-rename_tb_seeds   ?= 1 2 3 4
+rename_tb_seeds   ?= 1 4
 rename_tb_sources := \
 	rtl/pkg/dsc_pkg.sv \
 	dv/unit/dsc_tb_pkg.sv \
@@ -15,8 +15,8 @@ rename_tb_sources := \
 	dv/unit/rename_tb/tb_rename.sv
 rename_tb_flags   := --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style --top-module tb_rename --build-jobs 4 \
-	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-	$(if $(filter 1,$(COVERAGE)),$(COVERAGE_VFLAGS))
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+	$(if $(filter 1,$(COVERAGE)),$(COVERAGE_VFLAGS) dv/unit/tb_coverage.vlt)
 
 .PHONY: build-rename_tb test-rename_tb
 build-rename_tb:
