@@ -265,16 +265,21 @@ module tb_sched;
   // Helpers
   // ===========================================================================
 
+  // Helpers that read nothing but their arguments are kept out of line. Each
+  // inlined call was a copy in the one cycle process, which grew to 5 MB of C++.
+
   function automatic void fail(string text);
     errors++;
     if (errors <= 40) $display("ERROR  cycle %0d  %s", cyc, text);
   endfunction
 
   function automatic int ti(ptag_t tag);
+    /*verilator no_inline_task*/
     return int'(tag_index(tag));
   endfunction
 
   function automatic bit port_takes(int port, fu_e fu);
+    /*verilator no_inline_task*/
     case (port)
       0: return fu inside {FuAlu, FuMul};
       1: return fu inside {FuAlu, FuDiv};
@@ -288,6 +293,7 @@ module tb_sched;
   endfunction
 
   function automatic int port_bank(int port);
+    /*verilator no_inline_task*/
     if (port < 2) return 0;
     if (port < 4) return 1;
     if (port < 7) return 2;
@@ -295,6 +301,7 @@ module tb_sched;
   endfunction
 
   function automatic bit bank_takes(int bank, fu_e fu);
+    /*verilator no_inline_task*/
     case (fu)
       FuAlu: return bank < 2;
       FuMul, FuDiv: return bank == 0;
@@ -306,6 +313,7 @@ module tb_sched;
 
   // Broadcast offset, or -1 for uops that use the late-wakeup port
   function automatic int bc_off(fu_e fu);
+    /*verilator no_inline_task*/
     case (lat_class(fu))
       LatClassLate: return -1;
       default: return bcast_offset(lat_class(fu));
@@ -313,11 +321,13 @@ module tb_sched;
   endfunction
 
   function automatic int comp_off(fu_e fu);
+    /*verilator no_inline_task*/
     if (lat_class(fu) == LatClassLate) return -1;
     return comp_offset(lat_class(fu));
   endfunction
 
   function automatic longint key(int cycle, int port);
+    /*verilator no_inline_task*/
     return longint'(cycle) * 16 + port;
   endfunction
 
@@ -337,6 +347,7 @@ module tb_sched;
   endfunction
 
   function automatic bit operands_ready(Rec r, int cycle);
+    /*verilator no_inline_task*/
     for (int k = 0; k < NumSrcs; k++) begin
       if (!r.ren.src_tag[k].valid) continue;
       if (!r.op_ready[k] || r.op_ready_at[k] > cycle) return 1'b0;
@@ -345,6 +356,7 @@ module tb_sched;
   endfunction
 
   function automatic poison_t operand_poison(Rec r);
+    /*verilator no_inline_task*/
     poison_t p = '0;
     for (int k = 0; k < NumSrcs; k++) if (r.ren.src_tag[k].valid) p |= r.op_poison[k];
     return p;
@@ -352,6 +364,7 @@ module tb_sched;
 
   // A load's broadcast carries its own bit beside its source poison
   function automatic poison_t bc_poison(Rec r);
+    /*verilator no_inline_task*/
     poison_t p = r.poison;
     if (r.ren.uop.fu == FuLoad && r.load_bit >= 0) p[r.load_bit] = 1'b1;
     return p;
@@ -449,15 +462,18 @@ module tb_sched;
   // ===========================================================================
 
   function automatic areg_ref_t xreg(int num);
+    /*verilator no_inline_task*/
     return '{valid: 1'b1, areg: '{fp: 1'b0, num: 5'(num)}};
   endfunction
 
   function automatic areg_ref_t freg(int num);
+    /*verilator no_inline_task*/
     return '{valid: 1'b1, areg: '{fp: 1'b1, num: 5'(num)}};
   endfunction
 
   function automatic spec_t mk(fu_e fu, areg_ref_t dst, areg_ref_t src0 = '0, areg_ref_t src1 = '0,
                                areg_ref_t src2 = '0);
+    /*verilator no_inline_task*/
     spec_t s;
     s.fu = fu;
     s.op = op_t'(fu == FuSys ? OpSysFence : $urandom_range(0, 255));
@@ -472,6 +488,7 @@ module tb_sched;
   endfunction
 
   function automatic areg_ref_t pick_x();
+    /*verilator no_inline_task*/
     return xreg($urandom_range(1, 10));
   endfunction
 
