@@ -736,7 +736,8 @@ Seed 4 (CPU s)                  85.9        83.3
 Most of the C++ that remains is the rename block itself. The seeds run side
 by side, so the run takes one seed's time rather than four (481 s against
 1,020 s one after the other, both on the shared machine). At about 85 CPU
-seconds a seed, the run now takes longer than the build.
+seconds a seed, the run now takes longer than the build. Section 8.6 gives
+the later change to its compile level and seeds.
 
 The test was checked against deliberate faults from the mutant table, each
 applied to a copy of the RTL and run on seed 1 with the testbench before and
@@ -792,6 +793,115 @@ adds about 1,400 CPU seconds to the smt2 suites and about 450 to the two model
 builds, a little under four minutes of wall time on 8 cores if the work
 spreads evenly. ``.ci/run`` therefore stays near 1,900 s, over the half hour,
 until the test steps are shortened further.
+
+8.6 Unit Testbench Lane
+-----------------------
+
+With coverage, each unit testbench builds a counter for every line and branch
+of every instance of its units, and in the rehearsal of section 8.1 two of
+them timed out after 1,800 s. Each testbench was therefore timed alone with
+coverage, first by ``make build-<name> COVERAGE=1`` and then by ``make -o
+build-<name> test-<name> COVERAGE=1``, which runs the seeds without building
+again. Both were timed by ``time`` with ccache disabled and two compile jobs,
+on the shared machine at loads of 17 to 32. A figure is the user and system
+CPU time of the whole make in seconds, with verilation, compile, link and
+every seed. The extra tests of rob_tb and sched_tb reuse the build of their
+testbench, so they have run times alone. The results are given in the
+following table. A testbench without figures after was not changed and keeps
+its figures.
+
+==============================  ======  ======  ======  ======  ======  ======
+Test                            Build   Run     Total   Build   Run     Total
+                                before  before  before  after   after   after
+==============================  ======  ======  ======  ======  ======  ======
+test-rename_tb                     210     555     765     339      55     394
+test-dsc_disp                      449       8     457      63       7      70
+test-dsc_rat                       314      34     348       -       -       -
+test-dsc_sched                     160      90     250       -       -       -
+test-dsc_replay                     75       3      78       -       -       -
+test-dsc_rob                        69      33     102       -       -       -
+test-dsc_pm                         50       1      51       -       -       -
+test-sched_tb                      645      57     702     150     115     265
+test-sched_tb_cancel_reserved        -       1       1       -       1       1
+test-sched_tb_pointer_chase          -      10      10       -      22      22
+test-sched_tb_late_wake_seven        -       2       2       -       3       3
+test-rob_tb                        103      16     119       -       -       -
+test-rob_tb_random                   -       6       6       -       -       -
+test-rob_tb_mispredict_repair        -       0       0       -       -       -
+test-rob_tb_partial_flush            -       0       0       -       -       -
+test-rob_tb_walk                     -       1       1       -       -       -
+test-dsc_ckpt                      151       6     157       -       -       -
+test-dsc_free                      114      10     124       -       -       -
+test-dsc_tc                         57       2      59       -       -       -
+test-dsc_tfill                      85       6      91       -       -       -
+test-dsc_tsel                       75       5      80       -       -       -
+Lane                             2,557     846   3,403   1,805     416   2,221
+==============================  ======  ======  ======  ======  ======  ======
+
+The lane now takes about 2,200 CPU seconds in all, and the longest test is
+``test-rename_tb`` at 394. The old dsc_disp build took 449 CPU
+seconds on two compile jobs, and in the rehearsal it had not finished after
+1,800 s. Each testbench was changed at the cause of its cost, as follows.
+
+dsc_disp called its cycle task through ``send`` at every directed bundle, so
+the C++ held a copy of the cycle and its compare for each call (19 MB with
+coverage). One engine process now runs every cycle and the sequence requests
+steps, as in tb_rename (section 8.4). The C++ is 1.8 MB, and both seeds print
+the same counts as before.
+
+In sched_tb the model's helpers were copied into every call inside the one
+cycle process, which grew to 5 MB of C++. Those that read only their arguments
+are now kept out of line. The unrolled loops of the four scheduler banks made
+58 MB of the 77 MB of C++, so the testbench is built with loops rolled
+(``--unroll-count 1 --unroll-stmts 1``), as dsc_disp, dsc_replay and dsc_sched
+already were. It now verilates into 13 MB with the same line and branch
+points, and every case prints the same counts. The cases run about twice as
+long, because a rolled loop writes its wide vectors through the simulator's
+library, which costs far less than the compile it saves.
+
+tb_rename was compiled at -O0, at which a seed with coverage took about 139
+CPU seconds. At -O1 a seed takes about 27, for about 130 CPU seconds more in
+the build. Seeds 2 and 3 reached no line, branch or cover point that seeds 1
+and 4 miss, so ``test-rename_tb`` runs seeds 1 and 4. Each seed still runs
+every phase, directed case and check. In the builds of rename_tb and sched_tb
+the testbench code carries no coverage counters (``dv/unit/tb_coverage.vlt``),
+because the report counts the shipped RTL alone.
+
+Coverage was compared by ``scripts/coverage_report.py``, called as ``make
+coverage`` calls it, on the smt2 data of the rehearsal of section 8.1. The
+rehearsal holds no data of rename_tb and dsc_disp, which timed out in it, so
+the data of the old builds of these two, from the runs of the table above,
+were added. The report was run again with the unit data of the new
+testbenches in place of the old, and the data of this section's runs for the
+unchanged ones. The lite build was not part of these runs, so every report
+fails the four reset points that the lite suites must reach, and passes every
+other cover point of section 5. The report on the rehearsal's data alone, and
+both reports above, give the same figures for every unit, which are given in
+the following table.
+
+===========  ============  ============
+Unit         Lines         Branches
+===========  ============  ============
+dsc_ckpt       173 of 173    105 of 105
+dsc_disp       242 of 242    112 of 112
+dsc_free         44 of 44      24 of 24
+dsc_pm         106 of 106      57 of 58
+dsc_rat        102 of 102      79 of 80
+dsc_rename         5 of 5        4 of 4
+dsc_replay       50 of 50      37 of 38
+dsc_rob        385 of 385    134 of 134
+dsc_sched      322 of 322    105 of 105
+dsc_tc           63 of 63      58 of 60
+dsc_tfill      162 of 162    107 of 110
+dsc_tsel       214 of 214      84 of 85
+lib                3 of 3        6 of 6
+total        1871 of 1871    912 of 921
+===========  ============  ============
+
+The unit data alone was also compared point by point. The old and new
+testbenches reach the same 2,780 of 2,792 lines and branches of the shipped
+RTL, and all 119 cover points that their builds hold. Only the counts of the
+rename cover points fall, by the two seeds that no longer run.
 
 =============
 9 Coverage
