@@ -848,7 +848,7 @@ the C++ held a copy of the cycle and its compare for each call (19 MB with
 coverage). One engine process now runs every cycle and the sequence requests
 steps, as in tb_rename (section 8.4). The C++ is 1.8 MB, and both seeds print
 the same counts as before. With the mutant of the ready table's cancel
-condition (row 37 of ``dv/mutants/table.tsv``) applied to a copy of the RTL,
+condition (mutant 37 of ``dv/mutants/table.tsv``) applied to a copy of the RTL,
 ``make test-dsc_disp`` fails on seed 1 with 29,204 errors.
 
 In sched_tb the model's helpers were copied into every call inside the one
