@@ -28,13 +28,17 @@ C_PROGRAMS      := qsort sha fp branchy chase longmix
 ASM_PROGRAMS    := trap fencei rvc farjump branch3 indirect chains shadow trapmid firstexit asid fencefill robfill \
                    repairloop aluchain
 BRANCHY_STEPS   := 700 1000
-LONGMIX_ROUNDS  := 1
+LONGMIX_ROUNDS  := 1 3
 REPAIR_PASSES   := 3000
+CHASE_PASSES    := 8 16
+SHADOW_LOOPS    := 150
 HARNESS_ELFS    := $(addprefix $(HARNESS_PROGS)/,$(addsuffix .elf,$(C_PROGRAMS) $(ASM_PROGRAMS))) \
                    $(foreach body,$(LOOP_BODIES),$(HARNESS_PROGS)/loop$(body).elf) \
                    $(foreach steps,$(BRANCHY_STEPS),$(HARNESS_PROGS)/branchy-$(steps).elf) \
                    $(foreach rounds,$(LONGMIX_ROUNDS),$(HARNESS_PROGS)/longmix-$(rounds).elf) \
-                   $(foreach passes,$(REPAIR_PASSES),$(HARNESS_PROGS)/repairloop-$(passes).elf)
+                   $(foreach passes,$(REPAIR_PASSES),$(HARNESS_PROGS)/repairloop-$(passes).elf) \
+                   $(foreach passes,$(CHASE_PASSES),$(HARNESS_PROGS)/chase-$(passes).elf) \
+                   $(foreach loops,$(SHADOW_LOOPS),$(HARNESS_PROGS)/shadow-$(loops).elf)
 
 $(HARNESS_PROGS)/%.elf: $(CASES_DIR)/%.c $(RISCV_COMMON)
 	@mkdir -p $(@D)
@@ -49,17 +53,19 @@ $(HARNESS_PROGS)/loop%.elf: $(CASES_DIR)/loop.S $(RISCV_COMMON)
 	$(RISCV_CC) $(RISCV_CFLAGS) -DBODY=$* $(RISCV_LDFLAGS) $(RISCV_CRT0) $< -o $@
 
 # Shorter runs of the same programs, for the suites that hold resolutions back
-$(HARNESS_PROGS)/branchy-%.elf: $(CASES_DIR)/branchy.c $(RISCV_COMMON)
-	@mkdir -p $(@D)
-	$(RISCV_CC) $(RISCV_CFLAGS) -DSTEPS=$* $(RISCV_LDFLAGS) $(RISCV_CRT0) $< -o $@ -lgcc
+# or replay most loads, the length set by one define
+# $(call short_program,PROGRAM,SOURCE,DEFINE,LIBRARIES)
+define short_program
+$(HARNESS_PROGS)/$(1)-%.elf: $(CASES_DIR)/$(2) $(RISCV_COMMON)
+	@mkdir -p $$(@D)
+	$(RISCV_CC) $(RISCV_CFLAGS) -D$(3)=$$* $(RISCV_LDFLAGS) $(RISCV_CRT0) $$< -o $$@ $(4)
+endef
 
-$(HARNESS_PROGS)/longmix-%.elf: $(CASES_DIR)/longmix.c $(RISCV_COMMON)
-	@mkdir -p $(@D)
-	$(RISCV_CC) $(RISCV_CFLAGS) -DROUNDS=$* $(RISCV_LDFLAGS) $(RISCV_CRT0) $< -o $@ -lgcc
-
-$(HARNESS_PROGS)/repairloop-%.elf: $(CASES_DIR)/repairloop.S $(RISCV_COMMON)
-	@mkdir -p $(@D)
-	$(RISCV_CC) $(RISCV_CFLAGS) -DPASSES=$* $(RISCV_LDFLAGS) $(RISCV_CRT0) $< -o $@
+$(eval $(call short_program,branchy,branchy.c,STEPS,-lgcc))
+$(eval $(call short_program,longmix,longmix.c,ROUNDS,-lgcc))
+$(eval $(call short_program,repairloop,repairloop.S,PASSES))
+$(eval $(call short_program,chase,chase.c,NUM_PASSES,-lgcc))
+$(eval $(call short_program,shadow,shadow.S,ITERATIONS))
 
 .PHONY: harness-progs
 harness-progs: $(HARNESS_ELFS)
@@ -185,10 +191,16 @@ TOP_DEFINES      := $(if $(filter lite,$(VARIANT)),-DDSC_LITE)
 TOP_PROGS        := prog
 TOP_ELFS         := $(patsubst $(HARNESS_PROGS)/%,$(TOP_PROGS)/%,$(HARNESS_ELFS))
 
+# MODEL_JOBS compiles run at once on MODEL_GROUPS files. A build on fewer
+# jobs can keep the groups of CI, whose size sets the compile time.
+MODEL_JOBS       ?= $(NPROC)
+MODEL_GROUPS     ?= $(NPROC)
+
 # The model compiles at -O1 and its construction code at -O0, because -O2
 # took about four times the compile for a few percent of simulation speed.
 # CFLAGS hold no level of their own, which would override these.
-TOP_VFLAGS       := --cc --exe --build -j $(NPROC) --assert -O2 --x-assign unique --x-initial unique \
+TOP_VFLAGS       := --cc --exe --build -j $(MODEL_JOBS) --output-groups $(MODEL_GROUPS) \
+                    --assert -O2 --x-assign unique --x-initial unique \
                     -Wno-fatal -Wno-lint -Wno-style --top-module dsc_top -Mdir $(TOP_OBJ) -o Vdsc_top \
                     -CFLAGS "-std=c++17 -I$(abspath $(HARNESS_DIR)) -I$(abspath include) $(TOP_DEFINES)" \
                     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \

@@ -5,7 +5,10 @@
 #include "test.h"
 
 #define NUM_NODES  512
+
+#ifndef NUM_PASSES
 #define NUM_PASSES 24
+#endif
 
 struct node {
   struct node *next;

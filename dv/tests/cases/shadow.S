@@ -2,7 +2,10 @@
 # shadow.S : consumers dispatched and selected in a load's shadow
 # =============================================================================
 
+#ifndef ITERATIONS
 #define ITERATIONS 400
+#endif
+
 #define TABLE_WORDS 64
 
   .altmacro

@@ -21,10 +21,10 @@ endef
 P := prog
 TOP_SUITES :=
 
-# the longest suites, started first
-TOP_LONG_SUITES := top-corner-simultaneous-walk top-recovery-long-1 top-replay-branch top-recovery-random-9 \
-                   top-recovery-walk top-recovery-long-2 top-random-2 top-branchy top-slow-decode \
-                   top-recovery-random-4 top-caps top-replay-chase top-replay-random-5
+# the longest suites, longest first
+TOP_LONG_SUITES := top-corner-simultaneous-walk top-recovery-long-1 top-recovery-walk top-branchy \
+                   top-recovery-long-2 top-replay-throttle top-caps top-replay-chase top-recovery-random-9 \
+                   top-replay-branch top-cancel-squash top-replay-shadow
 
 # -----------------------------------------------------------------------------
 # Both builds
@@ -40,7 +40,8 @@ $(eval $(call top_suite,branchy,--t0 $(P)/branchy-700.elf --t1 $(P)/loop9.elf --
 
 # fixed seeds: random timing, wrong-path rates, random initial state
 $(eval $(call top_suite,random-0,--t0 $(P)/sha.elf --t1 $(P)/qsort.elf --spike --seed 11 --mispredict 0 --stall 0.15,11))
-$(eval $(call top_suite,random-2,--t0 $(P)/qsort.elf --t1 $(P)/branchy.elf --spike --seed 12 --mispredict 0.02 --stall 0.25,12))
+$(eval $(call top_suite,random-2,--t0 $(P)/qsort.elf --t1 $(P)/branchy-1000.elf --spike --seed 12 --mispredict 0.02 --stall 0.25 \
+  --expect-event mispredict-beside-notice,12))
 $(eval $(call top_suite,random-6,--t0 $(P)/fp.elf --t1 $(P)/sha.elf --spike --seed 13 --mispredict 0.06 --stall 0.3,13))
 $(eval $(call top_suite,random-15,--t0 $(P)/trap.elf --t1 $(P)/rvc.elf --spike --seed 14 --mispredict 0.15 --stall 0.2,14))
 
@@ -74,7 +75,8 @@ $(eval $(call top_suite,decode-only,--t0 $(P)/qsort.elf --t1 $(P)/rvc.elf --spik
 $(eval $(call top_suite,trace-off,--t0 $(P)/sha.elf --t1 $(P)/loop13.elf --spike --seed 32 --trace-off,32))
 
 # hits alternating with misses behind a slow decoder (review finding 8)
-$(eval $(call top_suite,slow-decode,--t0 $(P)/branchy.elf --t1 $(P)/qsort.elf --spike --seed 33 --decode-delay 9 --mispredict 0.02,33))
+$(eval $(call top_suite,slow-decode,--t0 $(P)/branchy-1000.elf --t1 $(P)/qsort.elf --spike --seed 33 --decode-delay 9 --mispredict 0.02 \
+  --expect-event mispredict-beside-notice,33))
 
 # rename rate and map reads on trace-resident loops, both threads (review finding 9)
 # The window lies inside the loop under test, after its traces are resident,
@@ -102,12 +104,14 @@ $(eval $(call top_suite,customer,--t0 $(P)/qsort.elf --t1 $(P)/sha.elf --seed 7 
 $(eval $(call top_suite,recovery-random-1,--t0 $(P)/qsort.elf --t1 $(P)/loop5.elf --spike --seed 101 --mispredict 0.02 --stall 0.1,101))
 $(eval $(call top_suite,recovery-random-2,--t0 $(P)/sha.elf --t1 $(P)/loop9.elf --spike --seed 102 --mispredict 0.04 --stall 0.2,102))
 $(eval $(call top_suite,recovery-random-3,--t0 $(P)/fp.elf --t1 $(P)/loop13.elf --spike --seed 103 --mispredict 0.06 --stall 0.15,103))
-$(eval $(call top_suite,recovery-random-4,--t0 $(P)/branchy.elf --t1 $(P)/loop24.elf --spike --seed 104 --mispredict 0.08 --stall 0.25,104))
+$(eval $(call top_suite,recovery-random-4,--t0 $(P)/branchy-1000.elf --t1 $(P)/loop24.elf --spike --seed 104 --mispredict 0.08 --stall 0.25 \
+  --expect-event mispredict-beside-notice,104))
 $(eval $(call top_suite,recovery-random-5,--t0 $(P)/trap.elf --t1 $(P)/firstexit.elf --spike --seed 105 --mispredict 0.10 --stall 0.1,105))
 $(eval $(call top_suite,recovery-random-6,--t0 $(P)/fencei.elf --t1 $(P)/trapmid.elf --spike --seed 106 --mispredict 0.12 --stall 0.2,106))
 $(eval $(call top_suite,recovery-random-7,--t0 $(P)/rvc.elf --t1 $(P)/asid.elf --spike --seed 107 --mispredict 0.15 --stall 0.3,107))
 $(eval $(call top_suite,recovery-random-8,--t0 $(P)/fencefill.elf --t1 $(P)/loop16.elf --spike --seed 108 --mispredict 0.20 --stall 0.15,108))
-$(eval $(call top_suite,recovery-random-9,--t0 $(P)/longmix.elf --t1 $(P)/repairloop.elf --spike --seed 109 --mispredict 0.25 --stall 0.2,109))
+$(eval $(call top_suite,recovery-random-9,--t0 $(P)/longmix-3.elf --t1 $(P)/repairloop-3000.elf --spike --seed 109 --mispredict 0.25 --stall 0.2 \
+  --expect-event mispredict-beside-notice,109))
 
 # long runs of over 200,000 cycles, both threads busy throughout; the second
 # in the full build only
@@ -158,20 +162,22 @@ $(eval $(call top_suite,lsq-exact,--t0 $(P)/qsort.elf --t1 $(P)/sha.elf --seed 7
 # fixed seeds mixing miss, conflict and wrong-path rates
 $(eval $(call top_suite,replay-random-1,--t0 $(P)/qsort.elf --t1 $(P)/sha.elf --spike --seed 51 --mispredict 0 --l1miss 0.05,51))
 $(eval $(call top_suite,replay-random-2,--t0 $(P)/sha.elf --t1 $(P)/fp.elf --spike --seed 52 --mispredict 0 --l1miss 0.15 --bank-conflict 0.05 --stall 0.1,52))
-$(eval $(call top_suite,replay-random-3,--t0 $(P)/branchy.elf --t1 $(P)/qsort.elf --spike --seed 53 --mispredict 0 --l1miss 0.3 --bank-conflict 0.1,53))
+$(eval $(call top_suite,replay-random-3,--t0 $(P)/branchy-1000.elf --t1 $(P)/qsort.elf --spike --seed 53 --mispredict 0 --l1miss 0.3 --bank-conflict 0.1 \
+  --expect-event notice-before-cancel,53))
 $(eval $(call top_suite,replay-random-4,--t0 $(P)/rvc.elf --t1 $(P)/qsort.elf --spike --seed 54 --mispredict 0.02 --l1miss 0.2,54))
-$(eval $(call top_suite,replay-random-5,--t0 $(P)/sha.elf --t1 $(P)/branchy.elf --spike --seed 55 --mispredict 0.06 --l1miss 0.1 --bank-conflict 0.05 --stall 0.2,55))
+$(eval $(call top_suite,replay-random-5,--t0 $(P)/sha.elf --t1 $(P)/branchy-1000.elf --spike --seed 55 --mispredict 0.06 --l1miss 0.1 --bank-conflict 0.05 \
+  --stall 0.2 --expect-event notice-before-cancel,55))
 $(eval $(call top_suite,replay-random-6,--t0 $(P)/qsort.elf --t1 $(P)/fp.elf --spike --seed 56 --mispredict 0.15 --l1miss 0.25 --bank-conflict 0.08,56))
 
 # pointer chasing in both threads, every step a load on the previous one
-$(eval $(call top_suite,replay-chase,--t0 $(P)/chase.elf --t1 $(P)/chase.elf --spike --seed 57 --mispredict 0 --l1miss 0.1 --min-cycles 100000,57))
+$(eval $(call top_suite,replay-chase,--t0 $(P)/chase-16.elf --t1 $(P)/chase-16.elf --spike --seed 57 --mispredict 0 --l1miss 0.1 --min-cycles 100000,57))
 
 # consumers dispatched in a load's shadow, results reserved past its cancel
-$(eval $(call top_suite,replay-shadow,--t0 $(P)/shadow.elf --spike --seed 58 --mispredict 0 --l1miss 0.3 --expect-shadow-dispatch --expect-shadow-broadcast,58))
+$(eval $(call top_suite,replay-shadow,--t0 $(P)/shadow-150.elf --spike --seed 58 --mispredict 0 --l1miss 0.3 --expect-shadow-dispatch --expect-shadow-broadcast,58))
 
 # Thread 0 misses and thread 1 does not, once with a low replay threshold and
 # once with demotion off. Thread 1's issue rate is printed for both runs.
-TOP_THROTTLE := --t0 $(P)/chase.elf --t1 $(P)/sha.elf --spike --seed 60 --mispredict 0 --l1miss0 0.3 --l1miss1 0 \
+TOP_THROTTLE := --t0 $(P)/chase-8.elf --t1 $(P)/sha.elf --spike --seed 60 --mispredict 0 --l1miss0 0.3 --l1miss1 0 \
                 --bank-conflict 0 --replay-threshold 8
 .PHONY: top-replay-throttle
 top-replay-throttle: top-locked-build
@@ -193,7 +199,7 @@ TOP_SUITES += top-replay-throttle
 
 ifeq ($(VARIANT),smt2)
 # a missed load's replay chain holding a trace branch that then mispredicts
-$(eval $(call top_suite,replay-branch,--t0 $(P)/chase.elf --t1 $(P)/chase.elf --spike --seed 61 --mispredict 0.05 --l1miss 0.2 --expect-replay-branch,61))
+$(eval $(call top_suite,replay-branch,--t0 $(P)/chase-8.elf --t1 $(P)/chase-8.elf --spike --seed 61 --mispredict 0.05 --l1miss 0.2 --expect-replay-branch,61))
 endif
 
 # -----------------------------------------------------------------------------
@@ -219,7 +225,7 @@ $(eval $(call top_suite,alu-chain,--t0 $(P)/aluchain.elf --t1 $(P)/aluchain.elf 
 
 # consumers announced in the cycle before their load's cancel, and mispredicts
 # beside a D-stage bundle with LSQ notices
-$(eval $(call top_suite,cancel-squash,--t0 $(P)/shadow.elf --t1 $(P)/qsort.elf --spike --seed 46 --mispredict 0.1 \
+$(eval $(call top_suite,cancel-squash,--t0 $(P)/shadow-150.elf --t1 $(P)/qsort.elf --spike --seed 46 --mispredict 0.1 \
   --l1miss 0.3 --expect-event dispatch-before-cancel --expect-event mispredict-beside-notice,46))
 
 # -----------------------------------------------------------------------------
