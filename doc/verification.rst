@@ -625,6 +625,48 @@ test-smt2             -  Instrumented model built in 481 s
 test-lite             -  Instrumented model built in 422 s
 ===========  ==========  ====================================================
 
+The time of ``.ci/run`` after the changes of sections 8.2 and 8.3 was
+estimated from CPU time, and ``.ci/run`` itself was not run. Lint, elab, the
+proofs and the tests of both builds share the 8 cores, so together they take
+at least their CPU time over 8 (the floor), and at least the longest model
+build and then the longest suite (the critical path). The parts are given in
+the following table. A suite's CPU time is its cycles at 750 cycles per CPU
+second, the rate of the rehearsal's instrumented suites. That rate was
+estimated from the rehearsal's wall times, giving each running test an equal
+share of the cores, and the same estimate gives the rehearsal's unit lane,
+harness tests and model builds. The model builds did not change for CI
+(section 8.3). Lint, elab and the proofs are taken from their wall times in
+the table above. The unit lane is taken at about 2,500 CPU seconds once its
+testbenches are cut down, a figure not measured here.
+
+====================  ========  ========  ============================================
+Part                  Before    After     Basis
+                      (CPU s)   (CPU s)
+====================  ========  ========  ============================================
+Suites, smt2 (61)        7,854     5,787  5.89 and 4.34 million cycles
+Suites, lite (42)        6,955     5,129  5.22 and 3.85 million cycles
+Model, smt2              1,370     1,370  Rehearsal estimate, unchanged
+Model, lite              1,161     1,161  Rehearsal estimate, unchanged
+Unit lane                5,784     2,500  Rehearsal estimate with two time-outs, taken
+Harness tests              347       347  Rehearsal estimate
+Lint and elab              274       274  Wall times, two checks at a time
+Proofs                     388       388  Wall time, two at a time
+Total                   24,134    16,956
+Floor (total / 8)        3,017     2,119
+====================  ========  ========  ============================================
+
+With install (27 s), the coverage report (about 5 s) and the mutants (155 s)
+run one after the other, the estimate is 2,306 s, and the aim of 1,800 s is
+still missed. The same estimate gives 3,204 s before the changes, where the
+last run of ``.ci/run`` took 3,677 s, so it is about 13% low, because cores
+stand idle at the end of the test steps. The critical path is the smt2 model
+build (481 s in the rehearsal) and then corner-simultaneous-walk (476,951
+cycles, about 640 CPU seconds), 1,121 s in all, below the floor. The aim needs
+about 4,100 CPU seconds less. The suites on ``qsort.elf`` and ``sha.elf``
+other than the customer's command line, corner-simultaneous-walk, caps and
+the two branchy suites were not shortened, and turning off line coverage in
+the checkers, which the report does not count, was not measured.
+
 8.2 Top-Level Suites
 --------------------
 
@@ -652,11 +694,80 @@ recovery-long-2            longmix-1,            ~2,000,000     228,304    103  
 =========================  ====================  ==========  ==========  =====  ==========  ===========================
 
 Pairs of mispredicts with one thread mid-walk are rare, so
-corner-simultaneous-walk keeps 1,000 steps. With 700 steps the lite build
-reached only one such pair. Both long recovery runs stay above 200,000 cycles.
-The longest of the unchanged suites is recovery-random-9 (337,081 cycles).
-The 54 single-run suites of the smt2 build together ran about 5.0 million
-cycles in about 2,200 CPU seconds, 2,000 to 2,900 cycles per CPU second.
+corner-simultaneous-walk kept 1,000 steps in that round. With 700 steps the
+lite build reached only one such pair. Both long recovery runs stay above
+200,000 cycles. The 54 single-run suites of the smt2 build together ran about
+5.0 million cycles in about 2,200 CPU seconds, 2,000 to 2,900 cycles per CPU
+second.
+
+In the instrumented rehearsal of section 8.1 the suites that ran the full
+``branchy.elf``, ``chase.elf``, ``longmix.elf`` or ``shadow.elf`` were the
+longest after those above. They now run shorter builds too (``chase-8.elf``
+and ``chase-16.elf`` are 8 and 16 passes of ``chase.c`` over its ring,
+``longmix-3.elf`` is three rounds of ``longmix.c`` and ``shadow-150.elf`` is
+150 iterations of ``shadow.S``), with the same seeds, rates and checks. Each
+still ends with both programs checked against Spike. The random suites among
+them had no event of their own to count, so each now fails when the checkers
+never count its event (``--expect-event``): a mispredict beside a D-stage
+bundle with LSQ notices (``mispredict-beside-notice``) in the recovery suites,
+and an LSQ notice before a load's cancel (``notice-before-cancel``) in the
+replay suites. The others keep their own event checks and replay-chase its
+100,000 cycles. The results are given in the following table. The cycles
+before are those of the rehearsal, where the smt2 run of replay-throttle had
+not ended its second run, which is counted as long as its first. The figures
+of replay-throttle add up its two runs. The cycles,
+CPU seconds and events after were measured by one run of each suite with
+``make top-<suite> VARIANT=<variant> COVERAGE=1``, timed by
+``/usr/bin/time`` on a machine that other builds loaded to 20 to 27 on 8
+cores, and every run passed.
+
+========================  ==========================  =========  ========  =====  =========  ========  =====
+Suite                     Programs after              smt2       smt2      smt2   lite       lite      lite
+                                                      before     after     CPU s  before     after     CPU s
+========================  ==========================  =========  ========  =====  =========  ========  =====
+replay-throttle           chase-8, sha                 ~517,840   196,250    405    522,015   201,627    355
+recovery-random-9         longmix-3, repairloop-3000    337,451   118,448    199    408,017   145,796    254
+replay-branch             chase-8, twice                269,293   101,352    201          -         -      -
+replay-chase              chase-16, twice               190,560   132,425    240    206,164   143,402    229
+replay-random-5           sha, branchy-1000             201,919    77,955    136    230,495    95,706    146
+recovery-random-4         branchy-1000, loop24          189,722    66,632    116    221,690    80,235    123
+replay-random-3           branchy-1000, qsort           178,018    66,392    128    188,447    74,062     97
+slow-decode               branchy-1000, qsort           164,180    66,013    120          -         -      -
+random-2                  qsort, branchy-1000           162,398    65,435    117    209,706    94,908    114
+cancel-squash             shadow-150, qsort             188,581    73,748    167    192,521    88,969    138
+replay-shadow             shadow-150                    184,915    70,090    154    186,194    70,445    127
+========================  ==========================  =========  ========  =====  =========  ========  =====
+
+The event that each suite counts, and fails on when it is never counted, is
+given in the following table for the rehearsal and the runs after the change.
+A dash marks a suite that the build does not run.
+
+========================  ==================================  =======  =======  =======  =======
+Suite                     Event counted                       smt2     smt2     lite     lite
+                                                              before   after    before   after
+========================  ==================================  =======  =======  =======  =======
+replay-throttle           Demotion cycles of thread 0         233,466   83,885  237,492   86,435
+recovery-random-9         mispredict-beside-notice              7,891    2,658    6,635    2,247
+replay-branch             Replayed branches out of a trace        353      118        -        -
+replay-chase              Replays (cycles at least 100,000)    12,566    8,564   12,583    8,583
+replay-random-5           notice-before-cancel                    340      166      305      123
+recovery-random-4         mispredict-beside-notice                529      168      555      194
+replay-random-3           notice-before-cancel                  1,977    1,579    1,971    1,182
+slow-decode               mispredict-beside-notice                182       83        -        -
+random-2                  mispredict-beside-notice                176       97      185       73
+cancel-squash             dispatch-before-cancel                  182      100      108       98
+replay-shadow             Memory uops dispatched in a shadow    3,403    1,252    1,722      636
+========================  ==================================  =======  =======  =======  =======
+
+These runs made 440 to 580 cycles per CPU second on the shared machine. The
+plain model made 2,000 to 2,900 in the first round above, and coverage slows
+it by about 60% (section 8.5), so the load weighs on these figures. The
+per-test coverage data of the rehearsal holds no line, branch or cover point
+that only these suites reached, apart from the register-write bins of
+registers 6 and 7 in the lite build, which replay-throttle writes at its
+start. The data of the runs after the change, together with that of the
+rehearsal's other tests, still holds every line, branch and cover point of
+the rehearsal, those two bins included.
 
 8.3 Model Builds
 ----------------
@@ -694,6 +805,27 @@ and it is kept. Split options (``--output-split``, ``--output-groups``) were
 left at Verilator's defaults, which make one group per build job. Variable
 tracking needs -g, which the model does not use, and ``--x-assign`` was not
 measured.
+
+The compile now runs ``MODEL_JOBS`` jobs on ``MODEL_GROUPS`` grouped files,
+both the core count by default, so CI builds as before, and a build on fewer
+jobs can keep the groups of CI. The instrumented models were built without
+ccache by ``make obj_<variant>_coverage/Vdsc_top COVERAGE=1``, timed by
+``/usr/bin/time`` at a load of 15 to 27 on 8 cores. The results are given in
+the following table.
+
+=====  ====  ======  =======  ========  ========
+Build  Jobs  Groups  CPU s    Wall (s)  Memory
+                                        (MB)
+=====  ====  ======  =======  ========  ========
+smt2      2       2      933       885     1,883
+lite      2       8      840     1,855     1,445
+=====  ====  ======  =======  ========  ========
+
+The smt2 build ran before the knob was added, so its two groups were each
+half of the model and each took about five CPU minutes, against 680 CPU
+seconds for the whole build at three jobs in section 8.5. The lite build has
+the eight groups of CI. Other group counts were not measured, and CI keeps
+one group per core.
 
 8.4 Rename Testbench
 --------------------
@@ -790,8 +922,9 @@ so the instrumented test run is the cheaper choice. Taking the test CPU time
 of section 8.3 and about 2,200 CPU seconds for the smt2 suites, the coverage
 adds about 1,400 CPU seconds to the smt2 suites and about 450 to the two model
 builds, a little under four minutes of wall time on 8 cores if the work
-spreads evenly. ``.ci/run`` therefore stays near 1,900 s, over the half hour,
-until the test steps are shortened further.
+spreads evenly. In the rehearsal of section 8.1 the instrumented suites ran
+at about half the rate that this estimate assumes, and section 8.1 gives the
+estimate after the suites were shortened further.
 
 =============
 9 Coverage
