@@ -719,7 +719,9 @@ of replay-throttle add up its two runs. The cycles,
 CPU seconds and events after were measured by one run of each suite with
 ``make top-<suite> VARIANT=<variant> COVERAGE=1``, timed by
 ``/usr/bin/time`` on a machine that other builds loaded to 20 to 27 on 8
-cores, and every run passed.
+cores, and every run passed. ``make harness-iss-spike``, which runs every
+test program on the harness's instruction-set model against Spike, passed on
+all 34 programs, the new ones included.
 
 ========================  ==========================  =========  ========  =====  =========  ========  =====
 Suite                     Programs after              smt2       smt2      smt2   lite       lite      lite
