@@ -2,16 +2,28 @@
 # formal.mk : proofs at the reduced configuration
 # =============================================================================
 
-# Each fragment beside this one appends its proofs to FORMAL_RESULTS and its
-# planted bugs to FORMAL_PLANTED, as result files under FORMAL_DIR, with the
-# rules that make them. Planted bugs run in formal-planted, never in formal.
+# Each proof is one task of a job file. Planted bugs run in formal-planted,
+# one copy of the sources each, never in formal.
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS ?= 2
-FORMAL_RESULTS :=
-FORMAL_PLANTED :=
+FORMAL_TABLE := dv/formal/planted.tsv
 
-include $(filter-out dv/formal/formal.mk,$(sort $(wildcard dv/formal/*.mk)))
+# Proof       Job file                        Task
+FORMAL_PROOFS := \
+  rename_isolation:dv/formal/rename.sby:isolation \
+  rename_serial:dv/formal/rename.sby:serial \
+  rename_partition:dv/formal/rename.sby:partition \
+  sched_bank:dv/formal/sched_bank.sby:prove \
+  rob:dv/formal/rob.sby:bmc
+
+proof_name = $(word 1,$(subst :, ,$(1)))
+proof_job = $(word 2,$(subst :, ,$(1)))
+proof_task = $(word 3,$(subst :, ,$(1)))
+
+FORMAL_RESULTS := $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_DIR)/$(call proof_name,$(proof)).result)
+FORMAL_PLANTED := $(addprefix $(FORMAL_DIR)/planted/,$(addsuffix .result, \
+  $(shell awk -F'\t' '$$1 ~ /^[a-z]/ && $$1 != "id" { print $$1 }' $(FORMAL_TABLE))))
 
 # $(call formal_run,RESULTS): make each result, then count the passes
 define formal_run
@@ -22,6 +34,13 @@ define formal_run
   echo "Passed: $$passed of $(words $(1))"; exit $$status
 endef
 
+# $(call formal_result,COMMAND): keep the verdict line as the result file
+define formal_result
+@mkdir -p $(@D)
+@$(1) > $@.out; status=$$?; cat $@.out; \
+  if [ $$status -eq 0 ]; then cp $@.out $@; else echo FAIL > $@; exit 1; fi
+endef
+
 formal: FORCE
 	@mkdir -p $(FORMAL_DIR)
 	$(call formal_run,$(FORMAL_RESULTS))
@@ -30,15 +49,10 @@ formal-planted: FORCE
 	@mkdir -p $(FORMAL_DIR)
 	$(call formal_run,$(FORMAL_PLANTED))
 
-# Rename proofs, one job file each
-$(FORMAL_DIR)/rename_%.result: FORCE
-	@mkdir -p $(@D)
-	@dv/formal/run_proof.sh dv/formal/rename_$*.sby $(FORMAL_DIR) $(FORMAL_TIMEOUT) > $@.out; \
-	  status=$$?; cat $@.out; \
-	  if [ $$status -eq 0 ]; then echo PASS > $@; else echo FAIL > $@; exit 1; fi
+$(foreach proof,$(FORMAL_PROOFS),$(eval \
+  $(FORMAL_DIR)/$(call proof_name,$(proof)).result: FORCE ; \
+  $$(call formal_result,dv/formal/prove.sh proof $(call proof_name,$(proof)) \
+    $(call proof_job,$(proof)) $(call proof_task,$(proof)) $(FORMAL_DIR) $(FORMAL_TIMEOUT))))
 
-$(FORMAL_DIR)/rename_planted.result: FORCE
-	@mkdir -p $(@D)
-	@dv/formal/run_planted.sh dv/formal/planted.tsv $(FORMAL_DIR)/planted_rename $(FORMAL_TIMEOUT) > $@.out; \
-	  status=$$?; cat $@.out; \
-	  if [ $$status -eq 0 ]; then echo PASS > $@; else echo FAIL > $@; exit 1; fi
+$(FORMAL_DIR)/planted/%.result: FORCE
+	$(call formal_result,dv/formal/prove.sh planted $* $(FORMAL_TABLE) $(FORMAL_DIR)/planted $(FORMAL_TIMEOUT))
