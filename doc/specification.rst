@@ -1222,10 +1222,14 @@ Invariant 1                8      A tag allocated in cycle 1 leaves R3 in cycle 
 The resolution lane of these proofs is the one registered at the engine
 boundary, which repairs in its own cycle. A walk starts only when both
 checkpoints of the thread are held, so its branch renames in cycle 3 at the
-earliest and its registered resolution comes in cycle 6. The walk restores the
-map in that cycle and sends its first map write in cycle 7, which shows in the
-map from cycle 8. A depth of 8 checks cycles 0 to 7, so invariant 1 is not
-proved through the map writes of a walk, which are covered in simulation only.
+earliest and its registered resolution comes in cycle 6. dsc_rename raises
+its walk start in that cycle, which the proof's ROB buffer does not take while
+the thread is repaired, and again in cycle 8. The walk then sends its first
+map write in cycle 9, and the write is in the map in cycle 10. These cycles
+were found by a cover of the proof wrapper at depth 11, which reaches the
+write in cycle 10 and in no earlier cycle. A depth of 8
+checks cycles 0 to 7, so invariant 1 is not proved through the map writes of a
+walk, which are covered in simulation only.
 
 11.2 Scheduling Proof
 ---------------------
@@ -1286,6 +1290,8 @@ following:
 * a bundle has contiguous lanes and consecutive ages, fills its thread's tail
   row from its next column and then takes one or two rows that are not held,
   in that order,
+* a thread holds no more rows than its ROB cap, which is never below 3 rows
+  (section 5.2), so at the reduced pool of 4 rows a thread holds 3 at most,
 * a thread does not dispatch in a cycle in which it is flushed,
 * a completion names a held uop of its own thread that has not completed, and
   two lanes never name one uop.
@@ -1294,12 +1300,15 @@ The proof checks that every commit lane names a held uop of the committing
 thread, that no held uop of that thread is older unless a lower lane commits
 it, that the lanes are in age order, and that no uop commits in the cycle of a
 partial flush that cuts it. A uop that a flush squashes is no longer held, so
-it can never commit. The proof is bounded at a depth of 6 cycles. A row's
-reuse needs 9: after the reset in cycle 0 a bundle written in cycle 1 can
-complete, commit and return its row, and a second bundle can take that row and
-commit from it by cycle 8. The proof at 9 cycles does not finish, so the reuse
-of a row is checked in simulation only (Dschubba-SMT Verification Plan,
-section 10.5).
+it can never commit. The proof top adds invariants that tie the ROB's row
+lists, row pool and commit stage to the uops in flight (Dschubba-SMT
+Verification Plan, section 10.5), so that the properties can close by
+induction. One induction step with them has not finished, so the proof is
+bounded at a depth of 6 cycles, and the invariants are checked to that depth.
+A row's reuse needs 9: after the reset in cycle 0 a bundle written in cycle 1
+can complete, commit and return its row, and a second bundle can take that row
+and commit from it by cycle 8. The proof at 9 cycles does not finish, so the
+reuse of a row is checked in simulation only.
 
 ==========
 12 Targets

@@ -148,9 +148,19 @@ module dsc_formal_rob
     end
   end
 
+  // A thread holds no more rows than its ROB cap, which is never below 3. The
+  // reduced pool of 4 rows takes that floor, so a thread's 2-bit row count
+  // never wraps.
+  localparam int CapRows = RobRows - 1;
+
+  logic cap_ok;
+
+  assign cap_ok = 3'(rob_if.rows_held[disp_thread]) + 3'(rows_needed) <= 3'(CapRows);
+
   m_dispatch_shape :
   assume property (@(posedge clk) !rst_n || !disp_valid
-      || (lane_valid != '0 && lanes_ok && ids_ok && rows_ok && !flush_valid[disp_thread]));
+      || (lane_valid != '0 && lanes_ok && ids_ok && rows_ok && cap_ok
+          && !flush_valid[disp_thread]));
 
   m_dispatch_idle :
   assume property (@(posedge clk) disp_valid || new_row_valid == '0);
@@ -242,5 +252,173 @@ module dsc_formal_rob
       end
     end
   end
+
+`ifdef DSC_ROB_INDUCTION
+  // ===========================================================================
+  // Induction invariants
+  // ===========================================================================
+
+  // The ROB's row lists, the rows of the pool, the commit stage and the
+  // checker's uops in flight are tied together here, so that the commit
+  // properties close by induction. A position counts the entries of a thread
+  // from column 0 of its head row.
+  localparam int SlotWidth = 6;
+
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [RobColWidth-1:0] col_t;
+  typedef logic [4:0] pos_t;
+
+  slot_t [NumThreads-1:0] list_tail;
+  pos_t  [NumThreads-1:0] tail_pos;
+  age_t  [NumThreads-1:0] head_age;
+
+  assign list_tail = u_rob.u_rows.list_tail_q;
+
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      if (u_rob.list_count[t] == '0) begin
+        tail_pos[t] = pos_t'(u_rob.head_col[t]);
+      end else begin
+        tail_pos[t] = pos_t'({u_rob.list_count[t] - row_t'(1), 2'b00}) + pos_t'(tail_col_q[t]);
+      end
+      head_age[t] = next_age_q[t] - age_t'(tail_pos[t] - pos_t'(u_rob.head_col[t]));
+    end
+  end
+
+  // Entries of the listed rows
+  slot_t [RobRows-1:0]              row_distance;
+  logic  [RobRows-1:0][RobCols-1:0] written;
+  logic  [RobRows-1:0][RobCols-1:0] waiting;
+  age_t  [RobRows-1:0][RobCols-1:0] expected_age;
+
+  always_comb begin
+    for (int r = 0; r < RobRows; r++) begin
+      thread_t owner;
+      owner           = u_rob.row_owner_q[r];
+      row_distance[r] = slot_t'(u_rob.row_slot[r] - u_rob.list_head[owner]);
+      for (int c = 0; c < RobCols; c++) begin
+        pos_t position;
+        position           = pos_t'({row_distance[r][1:0], col_t'(c)});
+        written[r][c]      = u_rob.row_alloc_q[r] && position < tail_pos[owner];
+        waiting[r][c]      = written[r][c] && position >= pos_t'(u_rob.head_col[owner]);
+        expected_age[r][c] = head_age[owner] + age_t'(position - pos_t'(u_rob.head_col[owner]));
+      end
+    end
+  end
+
+  // Commit stage
+  logic    [CommitWidth-1:0] group_valid;
+  thread_t                   group_thread;
+  rob_id_t [CommitWidth-1:0] group_id;
+  logic    [ RobEntries-1:0] in_group;
+  age_t    [CommitWidth-1:0] group_age;
+  logic    [            2:0] group_size;
+
+  assign group_valid  = u_rob.u_commit.group_valid_q;
+  assign group_thread = u_rob.u_commit.group_thread_q;
+  assign group_id     = u_rob.u_commit.group_id_q;
+
+  always_comb begin
+    in_group   = '0;
+    group_size = '0;
+    for (int i = 0; i < CommitWidth; i++) begin
+      if (group_valid[i]) begin
+        in_group[group_id[i]] = 1'b1;
+        group_size = group_size + 3'd1;
+      end
+    end
+    for (int i = 0; i < CommitWidth; i++) begin
+      group_age[i] = head_age[group_thread] - age_t'(group_size) + age_t'(i);
+    end
+  end
+
+  // Lists and tails
+  logic [NumThreads-1:0] list_ok;
+  logic [NumThreads-1:0] tail_ok;
+
+  always_comb begin
+    for (int t = 0; t < NumThreads; t++) begin
+      slot_t last;
+      last       = list_tail[t] - slot_t'(1);
+      list_ok[t] = list_tail[t] == u_rob.list_head[t] + slot_t'(u_rob.list_count[t])
+          && !u_rob.tail_cut[t];
+      for (int k = 0; k < RobRows; k++) begin
+        row_t row;
+        row = u_rob.list_row[t][u_rob.list_head[t]+slot_t'(k)];
+        if (k < int'(u_rob.list_count[t]) && !(u_rob.row_alloc_q[row]
+            && u_rob.row_owner_q[row] == thread_t'(t)
+            && u_rob.row_slot[row] == u_rob.list_head[t] + slot_t'(k))) begin
+          list_ok[t] = 1'b0;
+        end
+      end
+      if (u_rob.list_count[t] != '0) begin
+        tail_ok[t] = tail_open_q[t] && tail_row_q[t] == u_rob.list_row[t][last]
+            && tail_col_q[t] != '0 && tail_col_q[t] <= 3'd4
+            && (u_rob.list_count[t] != row_t'(1) || 3'(u_rob.head_col[t]) <= tail_col_q[t]);
+      end else begin
+        tail_ok[t] = (!tail_open_q[t] || tail_col_q[t] == 3'd4) && u_rob.head_col[t] == '0;
+      end
+    end
+  end
+
+  // Rows of the pool
+  logic [RobRows-1:0] row_ok;
+
+  always_comb begin
+    for (int r = 0; r < RobRows; r++) begin
+      thread_t owner;
+      owner = u_rob.row_owner_q[r];
+      row_ok[r] = row_busy_q[r] == (u_rob.row_alloc_q[r] || u_rob.row_release[r])
+          && !(u_rob.row_alloc_q[r] && u_rob.row_release[r])
+          && (!u_rob.row_alloc_q[r] || (row_distance[r] < slot_t'(u_rob.list_count[owner])
+              && u_rob.list_row[owner][u_rob.row_slot[r]] == row_t'(r)));
+    end
+  end
+
+  // Entries, against the checker's uops in flight
+  logic [RobRows-1:0][RobCols-1:0] entry_ok;
+
+  always_comb begin
+    for (int r = 0; r < RobRows; r++) begin
+      for (int c = 0; c < RobCols; c++) begin
+        int e;
+        e = r * RobCols + c;
+        entry_ok[r][c] = u_rob.u_formal_chk.live_q[e] == (waiting[r][c] || in_group[e])
+            && (!u_rob.row_alloc_q[r] || u_rob.state[r][c].valid == written[r][c])
+            && (!waiting[r][c] || (u_rob.u_formal_chk.thread_q[e] == u_rob.row_owner_q[r]
+                && u_rob.u_formal_chk.age_q[e] == expected_age[r][c]));
+      end
+    end
+  end
+
+  // The group is a run of the oldest uops of its thread, in rows that are
+  // released or in the head row before its head
+  logic [CommitWidth-1:0] group_ok;
+
+  always_comb begin
+    for (int i = 0; i < CommitWidth; i++) begin
+      row_t row;
+      col_t col;
+      row = group_id[i][RobIdWidth-1:RobColWidth];
+      col = group_id[i][RobColWidth-1:0];
+      group_ok[i] = (i == 0 || group_valid[i-1] || !group_valid[i])
+          && (!group_valid[i] || (u_rob.u_formal_chk.thread_q[group_id[i]] == group_thread
+              && u_rob.u_formal_chk.age_q[group_id[i]] == group_age[i]
+              && (u_rob.row_release[row] || (u_rob.row_alloc_q[row]
+                  && u_rob.row_owner_q[row] == group_thread && row_distance[row] == '0
+                  && col < u_rob.head_col[group_thread]))));
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_list : assert (&list_ok);
+      a_tail : assert (&tail_ok);
+      a_rows : assert (&row_ok);
+      a_entries : assert (&entry_ok);
+      a_group : assert (&group_ok);
+    end
+  end
+`endif
 
 endmodule

@@ -672,6 +672,23 @@ module dsc_rename_fv
     end
   end
 
+  // A walk's first map write reaches the map in the cycle after it is sent
+  logic walk_written_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_written_q <= 1'b0;
+    end else begin
+      walk_written_q <= walk_lane_valid_drive[0];
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_walk_written : cover (walk_written_q);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Partition of each thread's tags
   // ---------------------------------------------------------------------------

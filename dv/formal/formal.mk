@@ -17,6 +17,12 @@ FORMAL_PROOFS := \
   sched_bank:dv/formal/sched_bank.sby:prove \
   rob:dv/formal/rob.sby:bmc
 
+# Runs kept out of formal: the cover that finds the cycle of a walk's first
+# map write, and the ROB proof by induction, which does not finish
+FORMAL_EXTRA := \
+  rename_walk:dv/formal/rename.sby:walk \
+  rob_induction:dv/formal/rob.sby:induction
+
 proof_name = $(word 1,$(subst :, ,$(1)))
 proof_job = $(word 2,$(subst :, ,$(1)))
 proof_task = $(word 3,$(subst :, ,$(1)))
@@ -49,7 +55,7 @@ formal-planted: FORCE
 	@mkdir -p $(FORMAL_DIR)
 	$(call formal_run,$(FORMAL_PLANTED))
 
-$(foreach proof,$(FORMAL_PROOFS),$(eval \
+$(foreach proof,$(FORMAL_PROOFS) $(FORMAL_EXTRA),$(eval \
   $(FORMAL_DIR)/$(call proof_name,$(proof)).result: FORCE ; \
   $$(call formal_result,dv/formal/prove.sh proof $(call proof_name,$(proof)) \
     $(call proof_job,$(proof)) $(call proof_task,$(proof)) $(FORMAL_DIR) $(FORMAL_TIMEOUT))))

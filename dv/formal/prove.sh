@@ -31,6 +31,7 @@ run_proof() {
   case $mode in
     prove) bound="induction" ;;
     bmc) bound="depth ${depth:-?}" ;;
+    cover) bound="cover ${depth:-?}" ;;
     *)
       printf 'FAIL  formal %-18s no mode in %s\n' "$name" "$job"
       return 1

@@ -2,6 +2,7 @@
 isolation
 serial
 partition
+walk
 
 [options]
 isolation: mode prove
@@ -10,16 +11,20 @@ serial: mode bmc
 serial: depth 8
 partition: mode bmc
 partition: depth 8
+walk: mode cover
+walk: depth 11
 
 [engines]
 isolation: smtbmc yices
 serial: smtbmc bitwuzla
 partition: smtbmc bitwuzla
+walk: smtbmc bitwuzla
 
 [script]
 isolation: read_slang -D DSC_PROOF_ISOLATION -D DSC_SMALL -D DSC_FORMAL --top dsc_rename_fv -f files.f
 serial: read_slang -D DSC_PROOF_SERIAL -D DSC_SMALL -D DSC_FORMAL --top dsc_rename_fv -f files.f
 partition: read_slang -D DSC_PROOF_PARTITION -D DSC_SMALL -D DSC_FORMAL --top dsc_rename_fv -f files.f
+walk: read_slang -D DSC_PROOF_PARTITION -D DSC_SMALL -D DSC_FORMAL --top dsc_rename_fv -f files.f
 prep -top dsc_rename_fv
 splitcells
 opt_clean

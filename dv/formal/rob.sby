@@ -1,19 +1,50 @@
 [tasks]
 bmc
 planted
+induction
 
 [options]
-mode bmc
+bmc: mode bmc
 bmc: depth 6
+planted: mode bmc
 planted: depth 9
+induction: mode prove
+induction: depth 1
 
 [engines]
-smtbmc bitwuzla
+bmc: smtbmc bitwuzla
+planted: smtbmc bitwuzla
+induction: smtbmc bitwuzla
 
 [script]
 plugin -i slang
-read_slang -DDSC_SMALL -DFORMAL --top dsc_formal_rob dsc_pkg.sv dsc_rob_if.sv dsc_release_if.sv dsc_flush_if.sv dsc_walk_if.sv dsc_commit_if.sv dsc_resolve_if.sv dsc_poison_if.sv dsc_event_if.sv dsc_rob_entry.sv dsc_rob_flush.sv dsc_rob_rows.sv dsc_rob_held.sv dsc_rob_commit.sv dsc_rob_exc.sv dsc_rob_map.sv dsc_rob_walk.sv dsc_rob.sv dsc_rob_formal_chk.sv dsc_formal_start.sv dsc_formal_rob.sv
+bmc: read_slang -D DSC_SMALL -D FORMAL --top dsc_formal_rob -f files.f
+planted: read_slang -D DSC_SMALL -D FORMAL --top dsc_formal_rob -f files.f
+induction: read_slang -D DSC_ROB_INDUCTION -D DSC_SMALL -D FORMAL --top dsc_formal_rob -f files.f
 prep -top dsc_formal_rob
+
+[file files.f]
+dsc_pkg.sv
+dsc_rob_if.sv
+dsc_release_if.sv
+dsc_flush_if.sv
+dsc_walk_if.sv
+dsc_commit_if.sv
+dsc_resolve_if.sv
+dsc_poison_if.sv
+dsc_event_if.sv
+dsc_rob_entry.sv
+dsc_rob_flush.sv
+dsc_rob_rows.sv
+dsc_rob_held.sv
+dsc_rob_commit.sv
+dsc_rob_exc.sv
+dsc_rob_map.sv
+dsc_rob_walk.sv
+dsc_rob.sv
+dsc_rob_formal_chk.sv
+dsc_formal_start.sv
+dsc_formal_rob.sv
 
 [files]
 rtl/pkg/dsc_pkg.sv
