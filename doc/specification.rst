@@ -1200,7 +1200,7 @@ Checkpoint restore plus re-application of the last-writer slots is also proved
 equal to serial rename.
 
 11.1 Rename Proofs
-------------------
+==================
 
 The rename proofs run with 4 tags per thread and class, x1, x2 and f0 renamed
 and two checkpoints per thread. Invariant 3 is proved by induction. Invariant 1
@@ -1232,7 +1232,7 @@ checks cycles 0 to 7, so invariant 1 is not proved through the map writes of a
 walk, which are covered in simulation only.
 
 11.2 Scheduling Proof
----------------------
+=====================
 
 The proofs are built with the define ``DSC_SMALL``, which sets the scheduler,
 poison and ROB sizes given in the following table. Every other size is the
@@ -1302,13 +1302,17 @@ it, that the lanes are in age order, and that no uop commits in the cycle of a
 partial flush that cuts it. A uop that a flush squashes is no longer held, so
 it can never commit. The proof top adds invariants that tie the ROB's row
 lists, row pool and commit stage to the uops in flight (Dschubba-SMT
-Verification Plan, section 10.5), so that the properties can close by
-induction. One induction step with them has not finished, so the proof is
-bounded at a depth of 6 cycles, and the invariants are checked to that depth.
-A row's reuse needs 9: after the reset in cycle 0 a bundle written in cycle 1
-can complete, commit and return its row, and a second bundle can take that row
-and commit from it by cycle 8. The proof at 9 cycles does not finish, so the
-reuse of a row is checked in simulation only.
+Verification Plan, section 10.5). With them every property but the two of age
+order is proved by induction: a commit lane names a held uop of the
+committing thread, no uop commits in the cycle of a flush that cuts it, and
+dispatch never writes over a held uop, also through the reuse of a row. The two
+properties of age order (no held uop older than a lane, lanes in age order)
+are bounded at a depth of 6 cycles, because an induction step with the
+invariants on ages has not finished. A row's reuse needs 9: after the reset in
+cycle 0 a bundle written in cycle 1 can complete, commit and return its row,
+and a second bundle can take that row and commit from it by cycle 8. The
+bounded proof at 9 cycles does not finish, so the age order of the commits
+from a reused row is checked in simulation only.
 
 ==========
 12 Targets

@@ -377,6 +377,7 @@ module dsc_formal_rob
 
   // Entries, against the checker's uops in flight
   logic [RobRows-1:0][RobCols-1:0] entry_ok;
+  logic [RobRows-1:0][RobCols-1:0] age_ok;
 
   always_comb begin
     for (int r = 0; r < RobRows; r++) begin
@@ -385,8 +386,8 @@ module dsc_formal_rob
         e = r * RobCols + c;
         entry_ok[r][c] = u_rob.u_formal_chk.live_q[e] == (waiting[r][c] || in_group[e])
             && (!u_rob.row_alloc_q[r] || u_rob.state[r][c].valid == written[r][c])
-            && (!waiting[r][c] || (u_rob.u_formal_chk.thread_q[e] == u_rob.row_owner_q[r]
-                && u_rob.u_formal_chk.age_q[e] == expected_age[r][c]));
+            && (!waiting[r][c] || u_rob.u_formal_chk.thread_q[e] == u_rob.row_owner_q[r]);
+        age_ok[r][c] = !waiting[r][c] || u_rob.u_formal_chk.age_q[e] == expected_age[r][c];
       end
     end
   end
@@ -394,6 +395,7 @@ module dsc_formal_rob
   // The group is a run of the oldest uops of its thread, in rows that are
   // released or in the head row before its head
   logic [CommitWidth-1:0] group_ok;
+  logic [CommitWidth-1:0] group_age_ok;
 
   always_comb begin
     for (int i = 0; i < CommitWidth; i++) begin
@@ -403,10 +405,10 @@ module dsc_formal_rob
       col = group_id[i][RobColWidth-1:0];
       group_ok[i] = (i == 0 || group_valid[i-1] || !group_valid[i])
           && (!group_valid[i] || (u_rob.u_formal_chk.thread_q[group_id[i]] == group_thread
-              && u_rob.u_formal_chk.age_q[group_id[i]] == group_age[i]
               && (u_rob.row_release[row] || (u_rob.row_alloc_q[row]
                   && u_rob.row_owner_q[row] == group_thread && row_distance[row] == '0
                   && col < u_rob.head_col[group_thread]))));
+      group_age_ok[i] = !group_valid[i] || u_rob.u_formal_chk.age_q[group_id[i]] == group_age[i];
     end
   end
 
@@ -416,7 +418,9 @@ module dsc_formal_rob
       a_tail : assert (&tail_ok);
       a_rows : assert (&row_ok);
       a_entries : assert (&entry_ok);
+      a_ages : assert (&age_ok);
       a_group : assert (&group_ok);
+      a_group_ages : assert (&group_age_ok);
     end
   end
 `endif

@@ -9,13 +9,14 @@ FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS ?= 2
 FORMAL_TABLE := dv/formal/planted.tsv
 
-# Proof       Job file                        Task
+# Each entry is proof:job file:task
 FORMAL_PROOFS := \
   rename_isolation:dv/formal/rename.sby:isolation \
   rename_serial:dv/formal/rename.sby:serial \
   rename_partition:dv/formal/rename.sby:partition \
   sched_bank:dv/formal/sched_bank.sby:prove \
-  rob:dv/formal/rob.sby:bmc
+  rob:dv/formal/rob.sby:bmc \
+  rob_reuse:dv/formal/rob.sby:reuse
 
 # Runs kept out of formal: the cover that finds the cycle of a walk's first
 # map write, and the ROB proof by induction, which does not finish

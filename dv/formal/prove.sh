@@ -54,8 +54,10 @@ run_proof() {
   # Only a pass in the run's own status file passes. A time-out, an error or
   # an undecided proof fails.
   verdict=$(awk '{ print $1; exit }' "$dir/status" 2> /dev/null)
+  # The solvers of a run that timed out are not counted in its CPU time
   if ((status == 124)); then
-    verdict="TIMEOUT"
+    verdict="TIMEOUT after $limit s"
+    cpu="?"
   fi
   verdict=${verdict:-ERROR}
 

@@ -1,6 +1,8 @@
 [tasks]
 bmc
 planted
+reuse
+reuse_planted
 induction
 
 [options]
@@ -8,20 +10,32 @@ bmc: mode bmc
 bmc: depth 6
 planted: mode bmc
 planted: depth 9
+reuse: mode prove
+reuse: depth 1
+reuse_planted: mode bmc
+reuse_planted: depth 6
 induction: mode prove
 induction: depth 1
 
 [engines]
 bmc: smtbmc bitwuzla
 planted: smtbmc bitwuzla
+reuse: smtbmc bitwuzla
+reuse_planted: smtbmc bitwuzla
 induction: smtbmc bitwuzla
 
 [script]
 plugin -i slang
 bmc: read_slang -D DSC_SMALL -D FORMAL --top dsc_formal_rob -f files.f
 planted: read_slang -D DSC_SMALL -D FORMAL --top dsc_formal_rob -f files.f
+reuse: read_slang -D DSC_ROB_INDUCTION -D DSC_SMALL -D FORMAL --top dsc_formal_rob -f files.f
+reuse_planted: read_slang -D DSC_ROB_INDUCTION -D DSC_SMALL -D FORMAL --top dsc_formal_rob -f files.f
 induction: read_slang -D DSC_ROB_INDUCTION -D DSC_SMALL -D FORMAL --top dsc_formal_rob -f files.f
 prep -top dsc_formal_rob
+reuse: flatten
+reuse: chformal -assert -remove c:*a_commit_oldest* c:*a_commit_order* c:*a_ages* c:*a_group_ages*
+reuse_planted: flatten
+reuse_planted: chformal -assert -remove c:*a_commit_oldest* c:*a_commit_order* c:*a_ages* c:*a_group_ages*
 
 [file files.f]
 dsc_pkg.sv
