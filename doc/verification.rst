@@ -876,11 +876,13 @@ meetings at the ports.
 10 Formal Proofs
 =================
 
-The rename invariants of the Dschubba-SMT Specification, section 11, are proved
-by SymbiYosys on the real dsc_rat, dsc_free and dsc_ckpt, inside dsc_rename,
-and on the ROB's architectural maps and release (dsc_rob_map). The units are
-elaborated with ``DSC_SMALL``, which sets the reduced sizes in the following
-table. Every other constant keeps its full value.
+The invariants of the Dschubba-SMT Specification, section 11, are proved by
+SymbiYosys on the real units: dsc_rat, dsc_free and dsc_ckpt inside
+dsc_rename, the ROB's architectural maps and release (dsc_rob_map), one
+dsc_sched_bank with its ports, and dsc_rob. The units are elaborated with
+``DSC_SMALL``. Its rename sizes are given in the following table, and its
+scheduler and ROB sizes in the specification, section 11.2. Every other
+constant keeps its full value.
 
 ===================  ==========  ======================================
 Constant             Reduced     Full
@@ -896,47 +898,57 @@ CkptIdWidth          1           4
 ===================  ==========  ======================================
 
 Each property is written once in a checker bound to its unit
-(``dsc_rat_formal_chk``, ``dsc_free_formal_chk`` and ``dsc_ckpt_formal_chk``).
-In simulation it is a concurrent assertion, which runs in the dsc_rat,
-dsc_free and dsc_ckpt unit testbenches and in every build that holds the unit.
-With ``DSC_FORMAL`` defined the checker gives the proof the same property as a
-clocked immediate assertion, with the previous cycle's values held in its own
-registers. The partition of proof 1 spans the rename block and the ROB, so it
-is an assertion of the proof wrapper (``dv/formal/dsc_rename_fv.sv``), and in
-simulation the harness's reference model checks the same partition.
+(``dsc_rat_formal_chk``, ``dsc_free_formal_chk``, ``dsc_ckpt_formal_chk``,
+``dsc_sched_formal_chk`` and ``dsc_rob_formal_chk``). In simulation it is a
+concurrent assertion, which runs in the unit testbenches and in every build
+that holds the unit. Under ``DSC_FORMAL`` or ``FORMAL`` the checker gives the
+proof the same property as a clocked immediate assertion. The partition of
+invariant 1 spans the rename block and the ROB, so it is an assertion of the
+proof wrapper (``dv/formal/dsc_rename_fv.sv``), and in simulation the
+harness's reference model checks the same partition.
 
 10.1 Proofs
-----------
+-----------
 
-``make formal`` runs every proof listed by the fragments ``dv/formal/*.mk``,
-two at a time, prints each verdict with ``induction`` or its depth, and fails
-on anything but a pass, including a time-out (``FORMAL_TIMEOUT``) or an
-undecided proof. The proofs are given in the following table.
+``make formal`` runs the proofs listed in ``dv/formal/formal.mk``, two at a
+time. Each proof is one task of a job file, run by ``dv/formal/prove.sh``,
+which prints the verdict with ``induction``, the depth of a bounded proof or
+the depth of a cover, and the CPU time of the run. Anything but a pass fails
+the target, including a time-out (``FORMAL_TIMEOUT``), an error or an undecided
+proof. The proofs are given in the following table.
 
-================  ======================================================  ===========  ============
-Proof             Property                                                Engine       Result
-================  ======================================================  ===========  ============
-rename_isolation  A thread's speculative map, checkpoints and free-list   smtbmc       induction
-                  share keep their values while the thread has no         yices,
-                  bundle, resolution, flush or walk of its own (for the   depth 4
+================  ======================================================  ===========
+Proof             Property                                                Engine
+================  ======================================================  ===========
+rename_isolation  A thread's speculative map, checkpoints and free-list   smtbmc
+                  share keep their values while the thread has no         yices
+                  bundle, resolution, flush or walk of its own (for the
                   checkpoints, in that cycle and the one before), and
                   its restore and walk outputs follow its own traffic
-rename_serial     At repair cycle 1 the restored map and heads equal the  smtbmc       bounded
+rename_serial     At repair cycle 1 the restored map and heads equal the  smtbmc
                   checkpoint's map and heads with the line renamed one    bitwuzla
                   uop at a time up to the exit
-rename_partition  Every tag of each share is held exactly once, between   smtbmc       bounded
+rename_partition  Every tag of each share is held exactly once, between   smtbmc
                   the commit head and the tail of its free list or in     bitwuzla
                   the architectural map, and no speculative mapping
                   names a free tag
-================  ======================================================  ===========  ============
+sched_bank        Issue once per cancel, free once per write, counts      abc pdr
+                  equal to the entries held, reissue within the bound
+rob               Commit of held uops only, oldest first and in age       smtbmc
+                  order, never of a cut uop, and no dispatch over a held  bitwuzla
+                  uop
+rob_reuse         The same but for the two of age order, with the         smtbmc
+                  invariants of section 10.5 but for those on ages        bitwuzla
+================  ======================================================  ===========
 
 10.2 Neighborhood
-----------------
+-----------------
 
-The neighborhood is left free but for the port rules, which the wrapper states
-as assumptions. In rename_isolation every input of dsc_rename is free. In the
-other two proofs only thread 0 carries traffic, because rename_isolation shows
-that the threads do not reach each other's state. Their rules are these:
+The neighborhood is left free but for the port rules of the Dschubba-SMT
+Interface Specification, which each proof top states as assumptions. In
+rename_isolation every input of dsc_rename is free. In the other rename proofs
+only thread 0 carries traffic, because rename_isolation shows that the threads
+do not reach each other's state. Their rules are these:
 
 * a bundle holds one or two lanes, its pop counts match its destinations, and
   every register is one of x0, x1, x2 or f0,
@@ -952,100 +964,98 @@ that the threads do not reach each other's state. Their rules are these:
   than a mispredict's squashes the whole thread.
 
 rename_serial has no commits and no walks, and every resolution names a branch
-that holds a checkpoint. The ROB is not included in rename_partition, because
-its constants have no reduced values yet and at full size it holds 224
-entries. Its order, commit, resolution and walk ports are driven instead by a
-four-entry buffer in the wrapper, under these rules: uops enter it as they leave R3, commit
-takes at most two of the oldest a cycle and never an unresolved branch, commit
-stops while the thread waits for or runs a walk, and a walk reads the entries
-from the oldest up to the branch, one or two a cycle, naming the checkpoints of
-the unresolved branches it reads. The architectural maps, the released tags and
-the commit heads come from the real dsc_rob_map.
+that holds a checkpoint. In rename_partition and its walk cover the order,
+commit, resolution and walk ports of the ROB are driven by a four-entry buffer
+in the wrapper, which stands in for dsc_rob. Uops enter it as they leave R3,
+commit takes at most two of the oldest a cycle and never an unresolved branch,
+commit stops while the thread waits for or runs a walk, and a walk reads the
+entries from the oldest up to the branch, one or two a cycle, naming the
+checkpoints of the unresolved branches it reads. The architectural maps, the
+released tags and the commit heads come from the real dsc_rob_map. The buffer
+is a model of a unit in place of the unit, and it is listed in the known
+issues (formal-partition-rob) with the reasons that dsc_rob is not yet used.
 
 10.3 Planted Bugs
-----------------
+-----------------
 
 Each proof is shown to fail on a deliberate test bug of its own, listed in
 ``dv/formal/planted.tsv``. ``make formal-planted`` applies each bug to a copy
-of the sources under ``build/formal/planted/`` and passes only when every
-proof ends in a counterexample. The bugs are given in the following table.
+of the sources under ``build/formal/planted/<id>/``, never to the design, runs
+the job task named in its row there and passes only when the run ends in a
+failed assertion. The bugs of sched_bank and rob_reuse run in a bounded task
+of the same properties, because a failed induction step alone is no
+counterexample, and the bug of rename_isolation fails in its base case. The bugs are given in the following table.
 
-==  ================  ============  ================================================
-Id  Proof             Unit          Bug
-==  ================  ============  ================================================
-1   rename_isolation  dsc_free      A release of one thread is pushed onto the free
-                                    lists of both
-2   rename_serial     dsc_ckpt      Repair advances the heads over every recorded
-                                    slot, not only those up to the exit
-3   rename_partition  dsc_free      A full flush sets the allocation head to the
-                                    commit head before this cycle's commits
-==  ================  ============  ================================================
+===================  ================  ============  ===================================
+Id                   Proof             Unit          Bug
+===================  ================  ============  ===================================
+free-release-thread  rename_isolation  dsc_free      A release of one thread is pushed
+                                                     onto the free lists of both
+ckpt-repair-heads    rename_serial     dsc_ckpt      Repair advances the heads over
+                                                     every recorded slot, not only those
+                                                     up to the exit
+free-flush-head      rename_partition  dsc_free      A full flush sets the allocation
+                                                     head to the commit head before this
+                                                     cycle's commits
+sched-issue-once     sched_bank        dsc_sched     A selected entry stays a candidate
+sched-reissue        sched_bank        dsc_sched     Younger entries count as ahead in
+                                                     select
+sched-free-once      sched_bank        dsc_sched     An empty entry counts as leaving
+rob-commit-order     rob               dsc_rob       A commit group runs on past an
+                                                     uncompleted uop
+rob-row-release      rob_reuse         dsc_rob       A row returns to the pool when its
+                                                     column 2 commits
+===================  ================  ============  ===================================
 
 10.4 Results
------------
+------------
 
-The results are given in the following table. They were measured on the
-proofs with the registered resolution lane, three at a time, by
-``make build/formal/rename_isolation.result build/formal/rename_serial.result
-build/formal/rename_partition.result`` (the rules that ``make formal`` runs),
-which took 265 s in all on a machine shared with other builds at a load
-average of 24 to 37 on 8 cores. The planted bugs were run by
-``make build/formal/rename_planted.result``, the rule of
-``make formal-planted``, in 190 s at the same load.
+The results are given in the following table. Each row was measured by
+``make formal``, which ran the proofs two at a time on a machine shared with
+other builds at a load average of 19 to 21 on 8 cores, and each proof alone is
+made by ``make build/formal/<proof>.result``. The time is the CPU time of the
+run as ``prove.sh`` prints it. The planted bugs were run by
+``make formal-planted``.
 
-================  =============================  =============  ========  =========
-Proof             Size                           Depth          Time (s)  Planted
-================  =============================  =============  ========  =========
-rename_isolation  8 tags a class, 2 threads,     induction (4)        56  caught
+================  ==============================  ===========  ========  ===============
+Proof             Size                            Bound        CPU (s)   Planted bug
+================  ==============================  ===========  ========  ===============
+rename_isolation  8 tags a class, 2 threads,      induction          34  caught
                   3 registers, 2 checkpoints
-rename_serial     The same, traffic on thread 0  8                   265  caught
-rename_partition  The same, traffic on thread 0  8                   234  caught
-================  =============================  =============  ========  =========
+rename_serial     The same, traffic on thread 0   depth 8           105  caught
+rename_partition  The same, traffic on thread 0   depth 8            75  caught
+sched_bank        One bank of 4 entries, its 3    induction          77  3 caught
+                  ports, 4 poison bits
+rob               dsc_rob with 4 rows of 4        depth 6            25  caught
+                  entries, resolution and walk
+                  lanes idle
+rob_reuse         The same                        induction          42  caught
+================  ==============================  ===========  ========  ===============
 
-Each planted bug ended in a counterexample, the first in step 2 after 83 s,
-the second in step 4 after 150 s and the third in step 5 after 103 s. Before
-the resolution lane was registered, the three proofs took up to 1,423 s each
-on the same machine at a load average of 40 to 80, so ``FORMAL_TIMEOUT`` is
-set to 1,800 s. The time on 2 idle cores was not measured.
+The six proofs took 357 s of CPU and 308 s of wall time in all, two at a
+time. Before the resolution lane was registered the rename proofs took up to
+1,423 s each at a load average of 40 to 80, so ``FORMAL_TIMEOUT`` is set to
+1,800 s. The time on 2 idle cores was not measured.
+
+Two runs are kept out of ``make formal`` and made only by their own targets.
+``make build/formal/rename_walk.result`` is a cover of the rename_partition
+wrapper at depth 11, which took 97 s of CPU. It reaches a walk's first map write in the map in cycle
+10 and in no cycle before (specification, section 11.1), which the depth of
+rename_partition does not reach (known issue rename_partition-walk). At depth 9
+rename_partition took 261 s of CPU, and at depth 10 its step 9 had not ended
+after 12 minutes. ``make build/formal/rob_induction.result`` is the ROB proof
+by induction of section 10.5, which does not finish (known issue formal-rob).
 
 10.5 Scheduler and ROB Proofs
 -----------------------------
 
-``make formal`` runs the proofs with SymbiYosys at the reduced configuration
-of the specification, section 11.2. Each proof prints ``PASS`` with
-``induction`` for an unbounded proof or the depth of a bounded one, and any
-other outcome fails the target. The proof tops and their job files are kept in
-``dv/formal/``. The properties are written once as concurrent assertions in
-the checkers ``dsc_sched_formal_chk`` (bound to ``dsc_sched_bank``) and
-``dsc_rob_formal_chk`` (bound to ``dsc_rob``). Under
-``FORMAL`` each implication is written out as the single Boolean expression
-that the proof reads, and the bank's dispatch rules become assumptions. In the
-unit testbenches those rules are checked as assertions. The ROB's port rules
-are assumptions of its proof top alone.
-
-The proof parts are given in the following table. The run times were measured
-by ``make build/formal/sched_bank.result`` and ``make build/formal/rob.result``
-on the shared machine with other proofs and builds running.
-
-============  ======================================  ==========  =========
-Part          Size                                    Bound       Time (s)
-============  ======================================  ==========  =========
-sched bank    One bank of 4 entries, its 3 ports,     induction   136
-              4 poison bits
-rob           dsc_rob with 4 rows of 4 entries,       depth 6     33
-              resolution and walk lanes idle
-============  ======================================  ==========  =========
-
-The ROB proof is bounded at 6 steps, which do not reach a row's reuse. At 9
-steps it does not finish: with Bitwuzla its first six steps took 17 s on the
-shared machine, and its seventh had not ended after 12 minutes (with Yices
-the sixth step alone took 5 minutes). The shortfall is listed in the known
-issues. The 6-step run took 24 s on an otherwise idle machine, and its planted
-bug runs at 9 steps, where the counterexample is found in step 6 after 109 s.
-The bank proof and its three planted bugs took 2.3 minutes together, run with
-two jobs by ``make build/formal/sched_bank.result
-build/formal/sched_planted.result``. Each planted bank bug is caught within 6
-steps in about 20 s.
+The scheduler and ROB proofs run at the reduced configuration of the
+specification, section 11.2. Their proof tops are ``dv/formal/dsc_formal_sched.sv``
+and ``dv/formal/dsc_formal_rob.sv``. Under ``FORMAL`` each implication of
+``dsc_sched_formal_chk`` and ``dsc_rob_formal_chk`` is written out as the single
+Boolean expression that the proof reads, and the bank's dispatch rules become
+assumptions. In the unit testbenches those rules are checked as assertions.
+The ROB's port rules are assumptions of its proof top alone.
 
 The bank's dispatch rules follow the placement in R3. The places of a bundle
 are free inputs of the proof top, and the fit rule counts the entries given to
@@ -1054,21 +1064,43 @@ a bundle, because an assumption on the counts alone would hide a count fault
 (the planted bug sched-free-once was not caught while it held in every
 cycle).
 
-Each part has a deliberate test bug in ``dv/formal/planted_sched.tsv``. The
-bugs are applied to a copy under ``build/formal/planted/``, never to the
-design, and ``make formal`` fails unless the proof fails on each copy with a
-failed assertion. The bugs are listed in the following table.
+For an induction the ROB proof top also asserts invariants that tie dsc_rob's
+state to the checker's uops in flight, written from the specification,
+sections 8 and 11.2:
 
-==================  ===================================  ====================
-Bug                 Fault                                Caught by
-==================  ===================================  ====================
-sched-issue-once    A selected entry stays a candidate   a_issue_once
-sched-reissue       Younger entries count as ahead in    a_reissue_budget
-                    select
-sched-free-once     An empty entry counts as leaving     a_count_held
-rob-commit-order    A commit group runs on past an       a_commit_oldest, in
-                    uncompleted uop                      step 6
-==================  ===================================  ====================
+* each thread's row list runs from its head for its row count, every row in it
+  is allocated, owned by the thread and records its own list slot, and the
+  list's tail is its head plus its count,
+* a row is taken for dispatch exactly while it is allocated or being released,
+  never both, and an allocated row lies in its owner's list,
+* the tail row is the last row of the list, filled up to its next column, and
+  an empty list has its head at column 0,
+* an entry of a listed row is valid exactly when it is written, and a held uop
+  is exactly an entry written at or after the head or a lane of the commit
+  stage, with its thread and an age that counts up from the head in list order,
+* the commit stage holds a run of the oldest uops of its thread, in rows being
+  released or before the head of the head row.
+
+The invariants are compiled for the induction tasks alone (the define
+``DSC_ROB_INDUCTION``). In rob_reuse they are proved by induction, one step
+deep, together with every property of ``dsc_rob_formal_chk`` but the two of age
+order (a_commit_oldest and a_commit_order), which the job file removes from
+that task by name with the invariants on ages. rob_reuse therefore covers a
+row's reuse without bound: a commit names a held uop, no uop commits when a
+flush cuts it, and dispatch never writes over a held uop. Its planted bug
+rob-row-release runs as a bounded proof of the same properties at 6 steps and
+is caught in step 5.
+
+The two properties of age order stay bounded at 6 steps in rob, which runs
+without the invariants, because they held its fourth step for over 4 minutes.
+With the invariants on ages the induction
+(``make build/formal/rob_induction.result``, kept out of ``make formal``) had
+not ended one step after 10 minutes with Bitwuzla or 5 minutes with Yices, and
+abc pdr did not close it. A row's reuse needs 9 steps (specification, section
+11.2), so the age order of commits from a reused row is checked in simulation
+only, and the shortfall is listed in the known issues (formal-rob). The planted
+bug rob-commit-order runs at 9 steps, where the counterexample is found in step
+6.
 
 The checkers run under the simulator in ``tb_dsc_sched``, ``tb_sched``,
 ``tb_dsc_rob`` and ``tb_rob`` (``make sva``) as well as under Verilator in the

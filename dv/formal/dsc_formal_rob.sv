@@ -259,9 +259,12 @@ module dsc_formal_rob
   // ===========================================================================
 
   // The ROB's row lists, the rows of the pool, the commit stage and the
-  // checker's uops in flight are tied together here, so that the commit
-  // properties close by induction. A position counts the entries of a thread
-  // from column 0 of its head row.
+  // checker's uops in flight are tied together here for the induction tasks
+  // only, because they slow the bounded proof. The job file leaves the
+  // invariants on ages out of the task that closes. A position counts the
+  // entries of a thread from column 0 of its head row.
+
+  // List slot width of dsc_rob, a local constant there
   localparam int SlotWidth = 6;
 
   typedef logic [SlotWidth-1:0] slot_t;
