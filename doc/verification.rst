@@ -1033,7 +1033,8 @@ rob_reuse         The same                        induction          42  caught
 ================  ==============================  ===========  ========  ===============
 
 The six proofs took 357 s of CPU and 308 s of wall time in all, two at a
-time. Before the resolution lane was registered the rename proofs took up to
+time. ``make formal-planted`` then caught all eight planted bugs in 275 s of
+CPU and 226 s of wall time at the same load. Before the resolution lane was registered the rename proofs took up to
 1,423 s each at a load average of 40 to 80, so ``FORMAL_TIMEOUT`` is set to
 1,800 s. The time on 2 idle cores was not measured.
 
