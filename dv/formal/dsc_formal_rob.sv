@@ -342,7 +342,7 @@ module dsc_formal_rob
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
       slot_t last;
-      last       = list_tail[t] - slot_t'(1);
+      last = list_tail[t] - slot_t'(1);
       list_ok[t] = list_tail[t] == u_rob.list_head[t] + slot_t'(u_rob.list_count[t])
           && !u_rob.tail_cut[t];
       for (int k = 0; k < RobRows; k++) begin
