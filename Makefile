@@ -30,7 +30,7 @@ endif
 # Line, branch and cover-point counts of the shipped RTL, collected by the
 # test runs themselves. Each run writes its own file under COVERAGE_DATA.
 COVERAGE ?= 0
-COVERAGE_VFLAGS := --coverage-line --coverage-user
+COVERAGE_VFLAGS := --coverage-line --coverage-user dv/coverage/uncounted.vlt
 COVERAGE_DATA = $(abspath $(BUILD)/coverage/$(VARIANT))
 coverage_file = $(if $(filter 1,$(COVERAGE)),+verilator+coverage+file+$(COVERAGE_DATA)/$(1).dat)
 

@@ -1000,9 +1000,10 @@ tb_rename was compiled at -O0, at which a seed with coverage took about 139
 CPU seconds. At -O1 a seed takes about 27, for about 130 CPU seconds more in
 the build. Seeds 2 and 3 reached no line, branch or cover point that seeds 1
 and 4 miss, so ``test-rename_tb`` runs seeds 1 and 4. Each seed still runs
-every phase, directed case and check. In the builds of rename_tb and sched_tb
-the testbench code carries no coverage counters (``dv/unit/tb_coverage.vlt``),
-because the report counts the shipped RTL alone.
+every phase, directed case and check. In every instrumented build the
+testbench code, the checkers and the cover modules carry no line or branch
+counters (``dv/coverage/uncounted.vlt``), because the report counts the
+shipped RTL alone. Their cover properties and covergroups are still counted.
 
 Coverage was compared by ``scripts/coverage_report.py``, called as ``make
 coverage`` calls it, on the smt2 data of the rehearsal of section 8.1. The

@@ -16,7 +16,7 @@ rename_tb_sources := \
 rename_tb_flags   := --binary --timing --assert --x-initial unique --x-assign unique \
 	-Wno-fatal -Wno-lint -Wno-style --top-module tb_rename --build-jobs 4 \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-	$(if $(filter 1,$(COVERAGE)),$(COVERAGE_VFLAGS) dv/unit/tb_coverage.vlt)
+	$(if $(filter 1,$(COVERAGE)),$(COVERAGE_VFLAGS))
 
 .PHONY: build-rename_tb test-rename_tb
 build-rename_tb:

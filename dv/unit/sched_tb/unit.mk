@@ -16,7 +16,7 @@ sched_tb_flags   := --binary --timing --assert --x-initial unique --x-assign uni
 	-Wno-fatal -Wno-lint -Wno-style --top-module tb_sched --build-jobs 2 \
 	--unroll-count 1 --unroll-stmts 1 \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
-	$(if $(filter 1,$(COVERAGE)),$(COVERAGE_VFLAGS) dv/unit/tb_coverage.vlt)
+	$(if $(filter 1,$(COVERAGE)),$(COVERAGE_VFLAGS))
 
 # Cases of the main target, and the load-cancel cases as targets of their own
 sched_tb_cases   := back_to_back mixed_latency dispatch_bcast hit_clear random squash lsq_lanes fp_divide_pair
@@ -35,7 +35,7 @@ sched_tb_run = $(sched_tb_bin) +verilator+rand+reset+2 +verilator+seed+$(2) +see
 
 build-sched_tb: $(sched_tb_bin)
 
-$(sched_tb_bin): $(sched_tb_sources) dv/unit/sched_tb/unit.mk dv/unit/tb_coverage.vlt
+$(sched_tb_bin): $(sched_tb_sources) dv/unit/sched_tb/unit.mk dv/coverage/uncounted.vlt
 	@mkdir -p $(sched_tb_build)
 	verilator $(sched_tb_flags) -Mdir $(sched_tb_obj) -o tb_sched $(sched_tb_sources) \
 		> $(sched_tb_build)/build.log 2>&1 || (tail -40 $(sched_tb_build)/build.log; exit 1)
