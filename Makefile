@@ -167,7 +167,7 @@ TESTS := $(strip $(UNIT_TESTS) $(TOP_TESTS) $(EXTRA_TESTS))
 # builds of the coverage run starved behind the suites and timed out. The
 # longest tests start first.
 UNIT_JOBS ?= 4
-FIRST_TESTS := $(TOP_LONG_SUITES) test-rename_tb
+FIRST_TESTS := $(TOP_LONG_SUITES) test-rename_tb test-dsc_rat test-sched_tb test-dsc_sched
 LANE_TESTS := $(UNIT_TESTS) $(EXTRA_TESTS)
 MODEL_TESTS := $(filter-out $(HARNESS_SUITES) $(LANE_TESTS),$(TESTS))
 in_order = $(foreach name,$(FIRST_TESTS),$(filter $(name),$(1))) $(filter-out $(FIRST_TESTS),$(1))
