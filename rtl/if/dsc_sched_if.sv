@@ -10,8 +10,8 @@ interface dsc_sched_if;
   logic [BundleWidth-1:0][1:0]                   bank;
   sched_write_t [BundleWidth-1:0]                entry;
 
-  // Port buses that woke each source in the write cycle, whose poison follows a cycle later
-  logic [BundleWidth-1:0][NumSrcs-1:0][NumIssuePorts-1:0] src_bus;
+  // Sources that a bus of the write cycle may wake: present and not produced by an older lane
+  logic [BundleWidth-1:0][NumSrcs-1:0]                    src_open;
 
   // Lanes of the bundle in R3, which the banks place among their free entries: those of a
   // fixed bank, the ALU lanes, and the number of ALU lanes that go to bank 0 (one-hot)
@@ -26,7 +26,7 @@ interface dsc_sched_if;
       output valid,
       output bank,
       output entry,
-      output src_bus,
+      output src_open,
       output next_fixed,
       output next_alu,
       output next_split,
@@ -37,7 +37,7 @@ interface dsc_sched_if;
       input  valid,
       input  bank,
       input  entry,
-      input  src_bus,
+      input  src_open,
       input  next_fixed,
       input  next_alu,
       input  next_split,

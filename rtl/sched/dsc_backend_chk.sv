@@ -13,10 +13,12 @@ module dsc_backend_chk
     input logic     [   NumThreads-1:0] res_valid,
     input resolve_t [   NumThreads-1:0] res,
 
-    // Dispatch writes and the port buses that woke their sources
-    input logic         [BundleWidth-1:0]                                  write_valid,
-    input sched_write_t [BundleWidth-1:0]                                  write_entry,
-    input logic         [BundleWidth-1:0][NumSrcs-1:0][NumIssuePorts-1:0] write_bus
+    // Dispatch writes, their open sources and the wake buses
+    input logic         [ BundleWidth-1:0]              write_valid,
+    input sched_write_t [ BundleWidth-1:0]              write_entry,
+    input logic         [ BundleWidth-1:0][NumSrcs-1:0] write_open,
+    input logic         [NumWakeBuses-1:0]              wake_valid,
+    input ptag_t        [NumWakeBuses-1:0]              wake_tag
 );
 
   // Control transfers issue on I3 only
@@ -59,13 +61,24 @@ module dsc_backend_chk
   // Dispatch meeting a broadcast
   // ===========================================================================
 
-  // Dispatch writes the table poison beside a bus hit, which holds only while a tag on a
-  // bus is busy in the table
+  // The bank takes a port bus over the table read for a source that the bus wakes, which
+  // loses nothing only while a tag on a port bus is busy in the table
   for (genvar lane = 0; lane < BundleWidth; lane++) begin : g_lane
     for (genvar s = 0; s < NumSrcs; s++) begin : g_src
+      logic on_port_bus;
+
+      always_comb begin
+        on_port_bus = 1'b0;
+        for (int b = 0; b < NumIssuePorts; b++) begin
+          on_port_bus = on_port_bus
+              || (wake_valid[b] && wake_tag[b] == write_entry[lane].payload.src_tag[s].tag);
+        end
+      end
+
       a_bus_read_clean :
       assert property (@(posedge clk) disable iff (!rst_n)
-          write_valid[lane] && write_bus[lane][s] != '0 |-> write_entry[lane].src_poison[s] == '0)
+          write_valid[lane] && write_open[lane][s] && on_port_bus
+          |-> write_entry[lane].src_poison[s] == '0)
       else $error("lane %0d source %0d met a bus while its tag was ready with poison", lane, s);
     end
   end
@@ -81,5 +94,7 @@ bind dsc_backend dsc_backend_chk u_chk (
     .res        (res),
     .write_valid(sched_if.valid),
     .write_entry(sched_if.entry),
-    .write_bus  (sched_if.src_bus)
+    .write_open (sched_if.src_open),
+    .wake_valid (wake_if.valid),
+    .wake_tag   (wake_if.tag)
 );

@@ -38,12 +38,14 @@ module dsc_disp
   assign thread = rename_if.thread;
   assign fire   = rst_n && rename_if.valid && !flush_if.valid[thread];
 
+  // The ranks leave out the flush, which drops the whole bundle, so that it stays off the
+  // ROB ids and the LSQ allocation outputs
   always_comb begin
     lane_count = '0;
     for (int lane = 0; lane < BundleWidth; lane++) begin
       lane_fire[lane] = fire && rename_if.lane_valid[lane];
       lane_rank[lane] = lane_count;
-      if (lane_fire[lane]) begin
+      if (rename_if.lane_valid[lane]) begin
         lane_count = lane_count + 3'd1;
       end
     end
@@ -80,27 +82,50 @@ module dsc_disp
   logic    [NumThreads-1:0][RobRowWidth-1:0] tail_row_q;
   logic    [NumThreads-1:0][RobColWidth-1:0] tail_col_q;
 
-  // First two rows of the shared pool
+  // First two rows of the shared pool, kept in flops. The pair of the next cycle is found
+  // for each number of rows that this bundle takes, and the bundle only picks one, so the
+  // pool search stays off the ROB ids and the LSQ allocation outputs.
   logic    [           1:0][RobRowWidth-1:0] pool_row;
+  logic    [           2:0][            1:0][RobRowWidth-1:0] pool_next;
+  logic    [           1:0]                  new_rows;
+
+  function automatic logic [1:0][RobRowWidth-1:0] lowest_two(logic [RobRows-1:0] free);
+    logic [1:0][RobRowWidth-1:0] pick;
+    pick = '0;
+    for (int rank = 0; rank < 2; rank++) begin
+      for (int row = RobRows - 1; row >= 0; row--) begin
+        if (free[row]) begin
+          pick[rank] = RobRowWidth'(row);
+        end
+      end
+      free[pick[rank]] = 1'b0;
+    end
+    return pick;
+  endfunction
 
   always_comb begin
     logic [RobRows-1:0] rest;
-    pool_row = '0;
-    rest     = row_free_q;
-    for (int pick = 0; pick < 2; pick++) begin
-      for (int row = RobRows - 1; row >= 0; row--) begin
-        if (rest[row]) begin
-          pool_row[pick] = RobRowWidth'(row);
-        end
+    rest = row_free_q | rob_if.row_release;
+    for (int taken = 0; taken <= 2; taken++) begin
+      pool_next[taken] = lowest_two(rest);
+      if (taken < 2) begin
+        rest[pool_row[taken]] = 1'b0;
       end
-      rest[pool_row[pick]] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pool_row[0] <= RobRowWidth'(0);
+      pool_row[1] <= RobRowWidth'(1);
+    end else begin
+      pool_row <= pool_next[fire ? new_rows : 2'd0];
     end
   end
 
   // Lanes fill the tail row's free columns, then up to two new rows
   logic    [            2:0] tail_free;
   logic    [            2:0] spill;
-  logic    [            1:0] new_rows;
   rob_id_t [BundleWidth-1:0] lane_rob_id;
 
   always_comb begin
@@ -439,7 +464,7 @@ module dsc_disp
       .read_tag      (read_tag),
       .read_ready    (read_ready),
       .read_poison   (read_poison),
-      .read_bus      (sched_if.src_bus),
+      .read_open     (sched_if.src_open),
       .busy_valid    (busy_valid),
       .lane_dst_valid(lane_dst_valid),
       .busy_tag      (busy_tag),

@@ -126,6 +126,25 @@ module dsc_disp_chk
   assert property (@(posedge clk) disable iff (!rst_n) (row_release & row_free_q) == '0)
   else $error("a free row returned to the pool");
 
+  // The pool pair is kept in flops, and must be the two lowest free rows
+  logic [1:0][RobRowWidth-1:0] pool_lowest;
+
+  always_comb begin
+    int found;
+    found       = 0;
+    pool_lowest = '0;
+    for (int row = 0; row < RobRows; row++) begin
+      if (row_free_q[row] && found < 2) begin
+        pool_lowest[found] = RobRowWidth'(row);
+        found++;
+      end
+    end
+  end
+
+  a_pool_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n) pool_row == pool_lowest)
+  else $error("pool rows %0d and %0d are not the lowest free rows", pool_row[0], pool_row[1]);
+
   a_new_rows_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       fire && new_rows != 2'd0 |-> row_free_q[pool_row[0]]

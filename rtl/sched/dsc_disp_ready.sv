@@ -12,7 +12,7 @@ module dsc_disp_ready
     input  ptag_ref_t [BundleWidth-1:0][NumSrcs-1:0] read_tag,
     output logic      [BundleWidth-1:0][NumSrcs-1:0] read_ready,
     output poison_t   [BundleWidth-1:0][NumSrcs-1:0] read_poison,
-    output logic      [BundleWidth-1:0][NumSrcs-1:0][NumIssuePorts-1:0] read_bus,
+    output logic      [BundleWidth-1:0][NumSrcs-1:0] read_open,
 
     // Destinations of the bundle in D, busy from the next cycle if it fires
     input logic  [BundleWidth-1:0] busy_valid,
@@ -91,16 +91,15 @@ module dsc_disp_ready
   // Reads
   // ===========================================================================
 
-  // Older lanes of the bundle first, then this cycle's buses, then the table. The lanes are
-  // compared without the bundle's fire, which matters only to the writes. A source woken by a
-  // port bus is written ready with no poison, and the bank takes the bus poison a cycle later
-  // as for a waiting operand, which keeps the select's bus poison out of the write.
+  // Older lanes of the bundle first, then the table. The lanes are compared without the
+  // bundle's fire, which matters only to the writes. A source on a bus of this cycle is
+  // matched in the bank, against the entry it is written to, so the select's bus tag never
+  // reaches this table read.
   always_comb begin
     for (int lane = 0; lane < BundleWidth; lane++) begin
       for (int s = 0; s < NumSrcs; s++) begin
         logic [8:0] index;
         logic       producer_in_bundle;
-        logic       on_bus;
         index = tag_index(read_tag[lane][s].tag);
         producer_in_bundle = 1'b0;
         for (int older = 0; older < lane; older++) begin
@@ -108,24 +107,9 @@ module dsc_disp_ready
             producer_in_bundle = 1'b1;
           end
         end
-        on_bus = 1'b0;
-        read_bus[lane][s] = '0;
-        for (int b = 0; b < NumWakeBuses; b++) begin
-          if (wake_valid[b] && wake_tag[b] == read_tag[lane][s].tag) begin
-            on_bus = 1'b1;
-            if (b < NumIssuePorts) begin
-              read_bus[lane][s][b] = 1'b1;
-            end
-          end
-        end
-        if (!read_tag[lane][s].valid || producer_in_bundle) begin
-          read_bus[lane][s] = '0;
-        end
+        read_open[lane][s] = read_tag[lane][s].valid && !producer_in_bundle;
         if (!read_tag[lane][s].valid || producer_in_bundle) begin
           read_ready[lane][s]  = !read_tag[lane][s].valid;
-          read_poison[lane][s] = '0;
-        end else if (on_bus) begin
-          read_ready[lane][s]  = 1'b1;
           read_poison[lane][s] = '0;
         end else if (ready_q[index] && !(|(poison_q[index] & cancel))) begin
           read_ready[lane][s]  = 1'b1;

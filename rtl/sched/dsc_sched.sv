@@ -109,7 +109,7 @@ module dsc_sched
         .ahead_pick   (ahead_pick),
         .write_valid  (write_valid),
         .write_entry  (sched_if.entry),
-        .write_bus    (sched_if.src_bus),
+        .write_open   (sched_if.src_open),
         .wake_valid   (bus_valid),
         .wake_tag     (bus_tag),
         .wake_poison  (bus_poison[NumIssuePorts-1:0]),

@@ -19,7 +19,7 @@ module dsc_sched_bank
     input logic         [  BundleWidth:0]                                  ahead_pick,
     input logic         [BundleWidth-1:0]                                  write_valid,
     input sched_write_t [BundleWidth-1:0]                                  write_entry,
-    input logic         [BundleWidth-1:0][NumSrcs-1:0][NumIssuePorts-1:0] write_bus,
+    input logic         [BundleWidth-1:0][NumSrcs-1:0]                    write_open,
 
     // Wake buses, and the port buses' poison of this and the previous cycle
     input logic    [ NumWakeBuses-1:0] wake_valid,
@@ -161,19 +161,19 @@ module dsc_sched_bank
   // Each entry given to the bundle in D picks its lane from a flop of R3
   sched_write_t [Entries-1:0]                                  entry_write;
   sched_entry_t [Entries-1:0]                                  entry_payload;
-  logic         [Entries-1:0][NumSrcs-1:0][NumIssuePorts-1:0] entry_bus;
+  logic         [Entries-1:0][NumSrcs-1:0]                    entry_open;
   sched_entry_t [Entries-1:0]                                  payload_q;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       entry_write[e]   = '0;
       entry_payload[e] = '0;
-      entry_bus[e]     = '0;
+      entry_open[e]    = '0;
       for (int w = 0; w < BundleWidth; w++) begin
         entry_write[e] = entry_write[e] | ({$bits(sched_write_t) {entry_lane_q[e][w]}} & write_entry[w]);
         entry_payload[e] = entry_payload[e] |
             ({$bits(sched_entry_t) {entry_lane_q[e][w]}} & lane_payload[w]);
-        entry_bus[e] = entry_bus[e] | ({NumSrcs * NumIssuePorts{entry_lane_q[e][w]}} & write_bus[w]);
+        entry_open[e] = entry_open[e] | ({NumSrcs{entry_lane_q[e][w]}} & write_open[w]);
       end
     end
   end
@@ -280,9 +280,10 @@ module dsc_sched_bank
       .valid_q      (valid_q),
       .src_tag      (src_tag),
       .dst_tag      (dst_tag),
+      .given_q      (given_q),
       .written      (written),
       .entry_write  (entry_write),
-      .entry_bus    (entry_bus),
+      .entry_open   (entry_open),
       .wake_valid   (wake_valid),
       .wake_tag     (wake_tag),
       .wake_poison  (wake_poison),

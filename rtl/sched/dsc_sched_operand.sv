@@ -14,10 +14,11 @@ module dsc_sched_operand
     input ptag_ref_t [Entries-1:0][NumSrcs-1:0] src_tag,
     input ptag_ref_t [Entries-1:0]              dst_tag,
 
-    // Dispatch writes, with the port buses that woke each source in the write cycle
-    input logic         [Entries-1:0]                                  written,
-    input sched_write_t [Entries-1:0]                                  entry_write,
-    input logic         [Entries-1:0][NumSrcs-1:0][NumIssuePorts-1:0] entry_bus,
+    // Entries given to the bundle in D, its writes, and the sources that a bus may wake
+    input logic         [Entries-1:0]              given_q,
+    input logic         [Entries-1:0]              written,
+    input sched_write_t [Entries-1:0]              entry_write,
+    input logic         [Entries-1:0][NumSrcs-1:0] entry_open,
 
     // Wake buses, the port buses' poison of this and the previous cycle, this cycle's clear
     // and the cancel of the next cycle
@@ -61,22 +62,33 @@ module dsc_sched_operand
   // Comparators
   // ===========================================================================
 
-  // A comparator is enabled only for a present operand of a valid entry that waits
-  logic [Entries-1:0][NumSrcs-1:0]                    compare_enable;
-  logic [Entries-1:0][NumSrcs-1:0]                    operand_hit;
-  logic [Entries-1:0][NumSrcs-1:0][NumIssuePorts-1:0] port_hit;
+  // A comparator is enabled for a present operand of a valid entry that waits, and for an
+  // open source of the entry being written. The written source's tag is picked by the
+  // registered place, so the late bus tag meets one compare in the bank and never passes
+  // through dispatch or the lane mux.
+  ptag_t [Entries-1:0][NumSrcs-1:0]                    compare_tag;
+  logic  [Entries-1:0][NumSrcs-1:0]                    compare_enable;
+  logic  [Entries-1:0][NumSrcs-1:0]                    operand_hit;
+  logic  [Entries-1:0][NumSrcs-1:0][NumIssuePorts-1:0] port_hit;
+  logic  [Entries-1:0][NumSrcs-1:0]                    write_hit;
+  logic  [Entries-1:0][NumSrcs-1:0][NumIssuePorts-1:0] write_port_hit;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       for (int s = 0; s < NumSrcs; s++) begin
+        compare_tag[e][s] = given_q[e] ? entry_write[e].payload.src_tag[s].tag : src_tag[e][s].tag;
         compare_enable[e][s] = valid_q[e] && src_tag[e][s].valid && !ready_q[e][s];
         operand_hit[e][s] = 1'b0;
         port_hit[e][s] = '0;
+        write_hit[e][s] = 1'b0;
+        write_port_hit[e][s] = '0;
         for (int b = 0; b < NumWakeBuses; b++) begin
-          if (compare_enable[e][s] && wake_valid[b] && wake_tag[b] == src_tag[e][s].tag) begin
-            operand_hit[e][s] = 1'b1;
+          if (wake_valid[b] && wake_tag[b] == compare_tag[e][s]) begin
+            operand_hit[e][s] = compare_enable[e][s];
+            write_hit[e][s]   = entry_open[e][s];
             if (b < NumIssuePorts) begin
-              port_hit[e][s][b] = 1'b1;
+              port_hit[e][s][b]       = compare_enable[e][s];
+              write_port_hit[e][s][b] = entry_open[e][s];
             end
           end
         end
@@ -89,9 +101,10 @@ module dsc_sched_operand
   // ===========================================================================
 
   // The cancel that acts next cycle is matched now against the poison each operand will hold
-  // then: its own, the bus poison it caught, the poison of a bus that wakes it now and the
-  // poison that dispatch writes. A matched operand is written not ready, so the cancel never
-  // reaches request or grant in its own cycle.
+  // then: its own, the bus poison it caught, the poison of a bus that wakes it now, and for a
+  // written source the poison of the bus that wakes it or else the table poison. A matched
+  // operand is written not ready, so the cancel never reaches request or grant in its own
+  // cycle.
   logic [NumIssuePorts-1:0]              bus_cancel;
   logic [NumIssuePorts-1:0]              bus_cancel_q;
   logic [      Entries-1:0][NumSrcs-1:0] held_cancel;
@@ -109,8 +122,8 @@ module dsc_sched_operand
       for (int s = 0; s < NumSrcs; s++) begin
         held_cancel[e][s] = |(poison_q[e][s] & cancel_next) || |(catch_q[e][s] & bus_cancel_q);
         wake_cancel[e][s] = |(port_hit[e][s] & bus_cancel);
-        write_cancel[e][s] = |(entry_write[e].src_poison[s] & cancel_next)
-            || |(entry_bus[e][s] & bus_cancel);
+        write_cancel[e][s] = write_hit[e][s] ? |(write_port_hit[e][s] & bus_cancel)
+            : |(entry_write[e].src_poison[s] & cancel_next);
         cancel_hit_d[e] = cancel_hit_d[e] || (written[e] ? write_cancel[e][s]
             : held_cancel[e][s] || wake_cancel[e][s]);
       end
@@ -122,16 +135,17 @@ module dsc_sched_operand
   // ===========================================================================
 
   // The poison register never waits on a comparator. A waiting operand holds no poison,
-  // so a wakeup leaves it at zero. An entry being written is empty, so no comparator of it
-  // hits.
+  // so a wakeup leaves it at zero. A written source that a bus wakes is ready with no poison
+  // of its own and catches the bus poison, as a waiting one does, whatever the table held.
   always_ff @(posedge clk) begin
     for (int e = 0; e < Entries; e++) begin
       cancel_hit[e] <= cancel_hit_d[e];
       for (int s = 0; s < NumSrcs; s++) begin
         if (written[e]) begin
-          ready_q[e][s]  <= entry_write[e].src_ready[s] && !write_cancel[e][s];
-          poison_q[e][s] <= write_cancel[e][s] ? '0 : entry_write[e].src_poison[s];
-          catch_q[e][s]  <= write_cancel[e][s] ? '0 : entry_bus[e][s];
+          ready_q[e][s]  <= (write_hit[e][s] || entry_write[e].src_ready[s]) && !write_cancel[e][s];
+          poison_q[e][s] <= (write_hit[e][s] || write_cancel[e][s]) ? '0
+              : entry_write[e].src_poison[s];
+          catch_q[e][s]  <= write_cancel[e][s] ? '0 : write_port_hit[e][s];
         end else if (held_cancel[e][s]) begin
           ready_q[e][s]  <= 1'b0;
           poison_q[e][s] <= '0;

@@ -109,7 +109,7 @@ module tb_dsc_disp;
     int exp_bank[BundleWidth];
     bit exp_ready[BundleWidth][NumSrcs];
     poison_t exp_poison[BundleWidth][NumSrcs];
-    logic [NumIssuePorts-1:0] exp_bus[BundleWidth][NumSrcs];
+    bit exp_open[BundleWidth][NumSrcs];
     int exp_new_rows;
     int exp_new_row[2];
 
@@ -270,14 +270,15 @@ module tb_dsc_disp;
         for (int r = 0; r < exp_new_rows; r++) exp_new_row[r] = picks[r];
       end
 
-      // Source readiness: older lanes, then this cycle's buses, then the table
+      // Source readiness: older lanes, then the table. A bus of this cycle is matched in the
+      // bank, so dispatch only marks the source open.
       for (int l = 0; l < BundleWidth; l++) begin
         for (int s = 0; s < NumSrcs; s++) begin
           ptag_ref_t src = lane[l].src_tag[s];
           bit found = 1'b0;
           exp_ready[l][s]  = 1'b1;
           exp_poison[l][s] = '0;
-          exp_bus[l][s]    = '0;
+          exp_open[l][s]   = 1'b0;
           if (!src.valid) continue;
           for (int o = 0; o < l; o++) begin
             if (lane_valid[o] && lane[o].dst_tag.valid && lane[o].dst_tag.tag == src.tag)
@@ -287,16 +288,11 @@ module tb_dsc_disp;
             exp_ready[l][s] = 1'b0;
             continue;
           end
+          exp_open[l][s] = 1'b1;
           for (int b = 0; b < NumWakeBuses; b++) begin
-            if (bus_valid[b] && bus_tag[b] == src.tag) begin
-              found = 1'b1;
-              if (b < NumIssuePorts) exp_bus[l][s][b] = 1'b1;
-            end
+            if (bus_valid[b] && bus_tag[b] == src.tag) found = 1'b1;
           end
-          if (found) begin
-            if (lane_valid[l]) bus_reads++;
-            continue;
-          end
+          if (found && lane_valid[l]) bus_reads++;
           exp_ready[l][s]  = ready[slot(src.tag)] && (poison[slot(src.tag)] & cancel) == '0;
           exp_poison[l][s] = exp_ready[l][s] ? poison[slot(src.tag)] & ~clear : '0;
           if (lane_valid[l] && exp_poison[l][s] != '0) poisoned_reads++;
@@ -460,9 +456,9 @@ module tb_dsc_disp;
           || sched_bus.entry[l].payload.thread !== m.bundle_thread)
         m.fail("scheduler payload fields");
       for (int s = 0; s < NumSrcs; s++) begin
-        if (m.lane[l].src_tag[s].valid && sched_bus.src_bus[l][s] !== m.exp_bus[l][s])
-          m.fail($sformatf("lane %0d source %0d bus %h, model %h", l, s, sched_bus.src_bus[l][s],
-                           m.exp_bus[l][s]));
+        if (m.lane[l].src_tag[s].valid && sched_bus.src_open[l][s] !== m.exp_open[l][s])
+          m.fail($sformatf("lane %0d source %0d open %0b, model %0b", l, s,
+                           sched_bus.src_open[l][s], m.exp_open[l][s]));
         if (m.lane[l].src_tag[s].valid && (sched_bus.entry[l].src_ready[s] !== m.exp_ready[l][s]
             || sched_bus.entry[l].src_poison[s] !== m.exp_poison[l][s]))
           m.fail($sformatf(
@@ -785,7 +781,7 @@ module tb_dsc_disp;
 
   // Scheduler writes as presented in the last step, before its clock edge
   sched_write_t [BundleWidth-1:0] seen_entry;
-  logic [BundleWidth-1:0][NumSrcs-1:0][NumIssuePorts-1:0] seen_bus;
+  logic [BundleWidth-1:0][NumSrcs-1:0]                    seen_open;
 
   task automatic step();
     @(negedge clk);
@@ -828,7 +824,7 @@ module tb_dsc_disp;
     #1;
     compare();
     seen_entry = sched_bus.entry;
-    seen_bus = sched_bus.src_bus;
+    seen_open = sched_bus.src_open;
     @(posedge clk);
     m.update();
     if (m.fire) begin
@@ -899,8 +895,8 @@ module tb_dsc_disp;
     send(0, b);
     b = '{uop(FuAlu, 61, 60, -1)};
     send(0, b, 1'b1, 60, 16'h0004);
-    if (seen_entry[0].src_ready[0] !== 1'b1 || seen_entry[0].src_poison[0] !== '0 || seen_bus[0][0] !== 9'b1)
-      m.fail("speculative broadcast not seen by a dispatch in the same cycle");
+    if (!read_is(0, 0, 1'b0, '0) || seen_open[0][0] !== 1'b1)
+      m.fail("a dispatch in the broadcast cycle did not read the busy tag as open");
     b = '{uop(FuAlu, 62, 60, -1)};
     send(0, b);
     if (seen_entry[0].src_ready[0] !== 1'b1 || seen_entry[0].src_poison[0] !== 16'h0004)
@@ -936,8 +932,8 @@ module tb_dsc_disp;
     send(0, b);
     b = '{uop(FuAlu, 83, 80, -1)};
     send(0, b, 1'b1, 80, 16'h0004);
-    if (!read_is(0, 0, 1'b1, '0) || seen_bus[0][0] !== 9'b1)
-      m.fail("stale ready: t+2 read did not take the bus");
+    if (!read_is(0, 0, 1'b0, '0) || seen_open[0][0] !== 1'b1)
+      m.fail("stale ready: t+2 read did not leave the busy tag open");
     b = '{uop(FuAlu, 84, 1, -1)};
     send(0, b);
     b = '{uop(FuAlu, 85, 80, -1)};
@@ -950,7 +946,8 @@ module tb_dsc_disp;
     if (!read_is(0, 0, 1'b0, '0)) m.fail("stale ready: t+6 read ready in the cancel cycle");
     b = '{uop(FuAlu, 88, 80, -1)};
     send(0, b, 1'b0, 0, '0, '0, '0, 80);
-    if (!read_is(0, 0, 1'b1, '0)) m.fail("stale ready: the fill's late wakeup not seen at t+7");
+    if (!read_is(0, 0, 1'b0, '0) || seen_open[0][0] !== 1'b1)
+      m.fail("stale ready: the read beside the fill's late wakeup at t+7 was not busy and open");
     b = '{uop(FuAlu, 89, 80, -1)};
     send(0, b);
     if (!read_is(0, 0, 1'b1, '0)) m.fail("stale ready: table lost the fill");
@@ -968,15 +965,16 @@ module tb_dsc_disp;
     // Cancel of the old poison and a new broadcast of the same tag: the broadcast wins
     b = '{uop(FuAlu, 94, 90, -1)};
     send(1, b, 1'b1, 90, 16'h0020, 16'h0010);
-    if (!read_is(0, 0, 1'b1, '0) || seen_bus[0][0] !== 9'b1)
-      m.fail("order: broadcast did not follow the cancel");
+    if (!read_is(0, 0, 1'b0, '0) || seen_open[0][0] !== 1'b1)
+      m.fail("order: read in the cancel cycle was not busy and open");
     b = '{uop(FuAlu, 95, 90, -1)};
     send(1, b);
     if (!read_is(0, 0, 1'b1, 16'h0020)) m.fail("order: table did not keep the new broadcast");
     // A broadcast with poison and a late wakeup of one tag: the late wakeup comes last
     b = '{uop(FuAlu, 96, 91, -1)};
     send(1, b, 1'b1, 91, 16'h0080, '0, '0, 91);
-    if (!read_is(0, 0, 1'b1, '0)) m.fail("order: late wakeup did not come last");
+    if (!read_is(0, 0, 1'b1, 16'h0040) || seen_open[0][0] !== 1'b1)
+      m.fail("order: read beside a broadcast did not take the table");
     b = '{uop(FuAlu, 97, 91, -1)};
     send(1, b, 1'b0, 0, '0, 16'h0080);
     if (!read_is(0, 0, 1'b1, '0)) m.fail("order: late wakeup's zero poison was cancelled");

@@ -896,7 +896,10 @@ module tb_dsc_sched;
     logic [NumBanks-1:0][BundleWidth-1:0] out_next_fixed;
     logic [BundleWidth-1:0] out_next_alu;
     logic [BundleWidth:0] out_next_split;
-    logic [BundleWidth-1:0][NumSrcs-1:0][NumIssuePorts-1:0] out_w_bus;
+    logic [BundleWidth-1:0][NumSrcs-1:0] out_w_open;
+    logic [BundleWidth-1:0][NumSrcs-1:0] out_w_on_bus;
+    logic [BundleWidth-1:0][NumSrcs-1:0] out_w_table_ready;
+    poison_t [BundleWidth-1:0][NumSrcs-1:0] out_w_table_poison;
 
     // Builds this cycle's writes from the bundle picked last cycle, then picks the next bundle
     // of one thread, as R3 does, with the writes of this cycle counted as held
@@ -908,7 +911,10 @@ module tb_dsc_sched;
       writes.delete();
       write_banks.delete();
       write_lanes.delete();
-      out_w_bus = '0;
+      out_w_open = '0;
+      out_w_on_bus = '0;
+      out_w_table_ready = '0;
+      out_w_table_poison = '0;
       out_next_fixed = '0;
       out_next_alu = '0;
       out_next_split = '0;
@@ -960,6 +966,13 @@ module tb_dsc_sched;
               bus_p  = exp_bus_poison[b];
             end
           end
+          // Dispatch reads the table and leaves a bus of this cycle to the bank
+          out_w_open[lane][s] = p.src[s].valid && !in_bundle;
+          if (out_w_open[lane][s]) begin
+            bit table_live = tag_ready[slot] && (tag_poison[slot] & cur_cancel) == '0;
+            out_w_table_ready[lane][s]  = table_live;
+            out_w_table_poison[lane][s] = table_live ? tag_poison[slot] & ~cur_clear : '0;
+          end
           if (!p.src[s].valid) begin
             w.src_ready[s]  = 1'b1;
             w.src_poison[s] = '0;
@@ -969,7 +982,7 @@ module tb_dsc_sched;
           end else if (on_bus) begin
             w.src_ready[s]  = 1'b1;
             w.src_poison[s] = bus_p;
-            if (bus < NumIssuePorts) out_w_bus[lane][s][bus] = 1'b1;
+            out_w_on_bus[lane][s] = 1'b1;
             if ((bus_p & next_cancel) != '0) bus_write_before_cancel++;
           end else begin
             bit live = tag_ready[slot] && (tag_poison[slot] & cur_cancel) == '0;
@@ -1146,9 +1159,13 @@ module tb_dsc_sched;
         out_w_valid[cycle_lanes[k]] = 1'b1;
         out_w_bank[cycle_lanes[k]]  = 2'(cycle_banks[k]);
         out_w_entry[cycle_lanes[k]] = cycle_writes[k];
-        // A source on a port bus is written ready, and the bank takes the bus poison next cycle
+        // A source on a bus is matched in the bank, which takes the bus poison next cycle, so
+        // dispatch hands over the table read
         for (int s = 0; s < NumSrcs; s++) begin
-          if (out_w_bus[cycle_lanes[k]][s] != '0) out_w_entry[cycle_lanes[k]].src_poison[s] = '0;
+          if (out_w_on_bus[cycle_lanes[k]][s]) begin
+            out_w_entry[cycle_lanes[k]].src_ready[s]  = out_w_table_ready[cycle_lanes[k]][s];
+            out_w_entry[cycle_lanes[k]].src_poison[s] = out_w_table_poison[cycle_lanes[k]][s];
+          end
         end
       end
     endfunction
@@ -1228,7 +1245,7 @@ module tb_dsc_sched;
     sched_bus.valid        = m.out_w_valid;
     sched_bus.bank         = m.out_w_bank;
     sched_bus.entry        = m.out_w_entry;
-    sched_bus.src_bus      = m.out_w_bus;
+    sched_bus.src_open     = m.out_w_open;
     sched_bus.next_fixed   = m.out_next_fixed;
     sched_bus.next_alu     = m.out_next_alu;
     sched_bus.next_split   = m.out_next_split;

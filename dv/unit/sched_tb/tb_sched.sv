@@ -787,12 +787,30 @@ module tb_sched;
   // Model step, at the falling edge of each cycle
   // ===========================================================================
 
-  // A source that meets a port bus is written with no poison and takes the bus poison in the
-  // next cycle, so the bus poison of this cycle counts as written
+  // Dispatch hands over the table read, and the bank matches an open source against the buses
+  // of the write cycle. A source that meets a bus is written ready and takes the bus poison in
+  // the next cycle, so the bus poison of this cycle counts as written.
+  function automatic bit written_on_bus(int lane, int k, output poison_t bus_poison);
+    ptag_t tag = sched_if.entry[lane].payload.src_tag[k].tag;
+    bit on_bus = 1'b0;
+    bus_poison = '0;
+    for (int b = 0; b < NumWakeBuses; b++) begin
+      if (wake_if.valid[b] && wake_if.tag[b] == tag) begin
+        on_bus = 1'b1;
+        bus_poison |= wake_if.poison[b];
+      end
+    end
+    return sched_if.src_open[lane][k] && on_bus;
+  endfunction
+
+  function automatic bit written_ready(int lane, int k);
+    poison_t bus_poison;
+    return written_on_bus(lane, k, bus_poison) || sched_if.entry[lane].src_ready[k];
+  endfunction
+
   function automatic poison_t written_poison(int lane, int k);
-    poison_t p = sched_if.entry[lane].src_poison[k];
-    for (int b = 0; b < NumIssuePorts; b++) if (sched_if.src_bus[lane][k][b]) p |= wake_if.poison[b];
-    return p;
+    poison_t bus_poison;
+    return written_on_bus(lane, k, bus_poison) ? bus_poison : sched_if.entry[lane].src_poison[k];
   endfunction
 
   function automatic void check_counts();
@@ -907,9 +925,9 @@ module tb_sched;
           read_source(c, r.ren.src_tag[k].tag, ready, poison);
           foreach (bundle_dst[j]) if (bundle_dst[j] == r.ren.src_tag[k].tag) ready = 1'b0;
           if (!ready) poison = '0;
-          if (sched_if.entry[i].src_ready[k] != ready)
+          if (written_ready(i, k) != ready)
             fail($sformatf("seq %0d source %0d tag %0d written ready=%0d, model %0d", s, k,
-                           ti(r.ren.src_tag[k].tag), sched_if.entry[i].src_ready[k], ready));
+                           ti(r.ren.src_tag[k].tag), written_ready(i, k), ready));
           else if (ready && ((written_poison(i, k) ^ poison) & ~cur_clear) != '0)
             fail($sformatf("seq %0d source %0d written poison %h, model %h", s, k,
                            written_poison(i, k), poison));
