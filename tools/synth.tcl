@@ -36,3 +36,10 @@ report_wns
 report_tns
 report_estimate -path_count 4
 report_checks -path_count 20 -digits 1
+
+# Paths between registers, and from the scheduler banks' payload, which the
+# input and output delays of a unit alone can hide behind port paths
+report_checks -path_count 10 -from [all_registers -clock_pins] -to [all_registers -data_pins] -digits 1
+if {![catch {get_pins -hierarchical *payload_q*/CLK} payload] && [llength $payload] > 0} {
+  report_checks -path_count 10 -from $payload -digits 1
+}
