@@ -64,12 +64,12 @@ dsc_free         Six pops and six pushes a cycle per class, the partition of
                  free, mapped and awaiting-release tags every cycle, flushes
 dsc_ckpt         Capture, coverage, exits resolving out of order, freeing
                  exactly once, all 16 free when a thread drains, repair
-dsc_disp         Steering, ROB rows, ready table with poison, dispatch
-                 meeting a broadcast, LSQ credits
+dsc_disp         Steering, ROB rows, ready table with poison, a source
+                 meeting a broadcast left open for its bank, LSQ credits
 dsc_sched        Back-to-back ALU issue, mixed latencies on one port,
                  oldest-first select, squash by age, gated idle banks, a
                  cancelled uop reissued behind older uops within the
-                 reissue bound
+                 reissue bound, a written source meeting a bus
 dsc_replay       Poison bit allocation and clear, resolution filter, replay
                  counting and demotion
 dsc_rob          Traps at every position of a commit group, release bypass,
