@@ -55,20 +55,22 @@ module dsc_formal_rob
   pc_t     [ NumThreads-1:0] flush_pc;
 
   // The resolution and walk lanes are idle, so no partial flush is shown
-  assign rob_if.valid         = disp_valid;
-  assign rob_if.thread        = disp_thread;
-  assign rob_if.lane_valid    = lane_valid;
-  assign rob_if.entry         = entry;
-  assign rob_if.new_row_valid = new_row_valid;
-  assign rob_if.new_row       = new_row;
-  assign walk_if.start        = 1'b0;
-  assign walk_if.thread       = '0;
-  assign walk_if.last         = '0;
-  assign walk_if.pause        = '0;
-  assign resolve_if.valid     = '0;
-  assign resolve_if.res       = '0;
-  assign poison_if.clear      = clear;
-  assign poison_if.cancel     = cancel;
+  assign rob_if.valid           = disp_valid;
+  assign rob_if.thread          = disp_thread;
+  assign rob_if.lane_valid      = lane_valid;
+  assign rob_if.entry           = entry;
+  assign rob_if.new_row_valid   = new_row_valid;
+  assign rob_if.new_row         = new_row;
+  assign walk_if.start          = 1'b0;
+  assign walk_if.thread         = '0;
+  assign walk_if.last           = '0;
+  assign walk_if.pause          = '0;
+  assign resolve_if.valid       = '0;
+  assign resolve_if.res         = '0;
+  assign resolve_if.early_valid = '0;
+  assign resolve_if.early_res   = '0;
+  assign poison_if.clear        = clear;
+  assign poison_if.cancel       = cancel;
 
   dsc_rob u_rob (
       .clk          (clk),

@@ -9,7 +9,8 @@ interface dsc_resolve_if;
   logic [NumThreads-1:0]       valid;
   resolve_t [NumThreads-1:0]   res;
 
-  // Filtered lane of cycle 0, for thread-wide front-end actions only
+  // Filtered lane of cycle 0, for thread-wide front-end actions and for the
+  // squash terms that the ROB registers beside the boundary register
   logic [NumThreads-1:0]       early_valid;
   resolve_t [NumThreads-1:0]   early_res;
 
@@ -23,6 +24,13 @@ interface dsc_resolve_if;
   modport listen(
       input valid,
       input res
+  );
+
+  modport rob(
+      input valid,
+      input res,
+      input early_valid,
+      input early_res
   );
 
   modport early(

@@ -8,14 +8,14 @@ module dsc_rob
     input logic clk,
     input logic rst_n,
 
-    dsc_rob_if.rob        dispatch,
-    dsc_release_if.rob    free_list,
-    dsc_flush_if.rob      flush,
-    dsc_walk_if.rob       walk,
-    dsc_commit_if.rob     retire,
-    dsc_resolve_if.listen resolve,
-    dsc_poison_if.listen  poison,
-    dsc_event_if.rob      events,
+    dsc_rob_if.rob       dispatch,
+    dsc_release_if.rob   free_list,
+    dsc_flush_if.rob     flush,
+    dsc_walk_if.rob      walk,
+    dsc_commit_if.rob    retire,
+    dsc_resolve_if.rob   resolve,
+    dsc_poison_if.listen poison,
+    dsc_event_if.rob     events,
 
     // Completion lanes
     input logic      [NumCompLanes-1:0] comp_valid,
@@ -68,11 +68,16 @@ module dsc_rob
   pc_t          [ NumThreads-1:0]                  flush_pc_now;
   rob_id_t      [ NumThreads-1:0]                  cut_id;
   logic         [ NumThreads-1:0]                  res_take;
+  logic         [ NumThreads-1:0]                  res_mispredict;
+  logic         [ NumThreads-1:0][    RobRows-1:0] res_row;
+  logic         [ NumThreads-1:0][    RobCols-1:0] res_col;
   logic         [ NumThreads-1:0]                  partial;
-  row_t         [ NumThreads-1:0]                  cut_row;
+  slot_t        [ NumThreads-1:0]                  cut_slot;
   col_t         [ NumThreads-1:0]                  cut_col;
+  logic         [ NumThreads-1:0][    RobCols-1:0] cut_cols;
   slot_t        [ NumThreads-1:0]                  cut_distance;
   logic         [    RobRows-1:0]                  flush_rows;
+  logic         [    RobRows-1:0][    RobCols-1:0] entry_cut;
 
   // Commit pick
   logic         [ NumThreads-1:0]                  ready;
@@ -115,17 +120,19 @@ module dsc_rob
   logic    [NumCompLanes-1:0]                stage_exception;
   cause_t  [NumCompLanes-1:0]                stage_cause;
   logic    [NumCompLanes-1:0][XlenWidth-1:0] stage_tval;
+  rob_id_t [  NumThreads-1:0]                lane_id;
+  age_t    [  NumThreads-1:0]                lane_age;
+  logic    [  NumThreads-1:0]                lane_mispredict;
   rob_id_t [  NumThreads-1:0]                res_id;
-  logic    [  NumThreads-1:0]                res_mispredict;
-  age_t    [  NumThreads-1:0]                res_age;
   pc_t     [  NumThreads-1:0]                res_target;
 
   always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
-      res_id[t]         = resolve.res[t].rob_id;
-      res_mispredict[t] = resolve.res[t].mispredict;
-      res_age[t]        = resolve.res[t].age;
-      res_target[t]     = resolve.res[t].target;
+      lane_id[t]         = resolve.early_res[t].rob_id;
+      lane_age[t]        = resolve.early_res[t].age;
+      lane_mispredict[t] = resolve.early_res[t].mispredict;
+      res_id[t]          = resolve.res[t].rob_id;
+      res_target[t]      = resolve.res[t].target;
     end
   end
 
@@ -140,14 +147,15 @@ module dsc_rob
       .comp           (comp),
       .cancel         (poison.cancel),
       .res_take       (res_take),
-      .res_id         (res_id),
       .res_mispredict (res_mispredict),
+      .res_row        (res_row),
+      .res_col        (res_col),
       .flush          (flush_now),
       .flush_all      (flush_all_now),
       .partial        (partial),
-      .cut_row        (cut_row),
-      .cut_col        (cut_col),
+      .cut_cols       (cut_cols),
       .flush_rows     (flush_rows),
+      .entry_cut      (entry_cut),
       .state          (state),
       .payload        (payload),
       .stage_valid    (stage_valid),
@@ -182,7 +190,6 @@ module dsc_rob
   slot_t  [NumCompLanes-1:0]                exc_slot;
   col_t   [NumCompLanes-1:0]                exc_col;
   cause_t [  NumThreads-1:0]                trap_cause;
-  slot_t  [  NumThreads-1:0]                cut_slot;
   logic   [  NumThreads-1:0][XlenWidth-1:0] trap_tval;
 
   // The list slot of a completion's row is read as it arrives, because the
@@ -195,9 +202,6 @@ module dsc_rob
   end
 
   always_comb begin
-    for (int t = 0; t < NumThreads; t++) begin
-      cut_slot[t] = row_slot[cut_row[t]];
-    end
     for (int l = 0; l < NumCompLanes; l++) begin
       exc_valid[l] = stage_valid[l] && stage_exception[l];
       exc_col[l]   = stage_rob_id[l][RobColWidth-1:0];
@@ -309,7 +313,7 @@ module dsc_rob
       .commit_rows    (commit_rows),
       .flush          (flush_now),
       .flush_all      (flush_all_now),
-      .cut_row        (cut_row),
+      .cut_slot       (cut_slot),
       .cut_distance   (cut_distance),
       .flush_rows     (flush_rows),
       .append_ok      (append_ok),
@@ -359,31 +363,39 @@ module dsc_rob
   dsc_rob_flush #(
       .SlotWidth(SlotWidth)
   ) u_flush (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .res_valid     (resolve.valid),
-      .res_id        (res_id),
-      .res_age       (res_age),
-      .res_mispredict(res_mispredict),
-      .res_target    (res_target),
-      .full_take     (full_take),
-      .full_redirect (full_redirect),
-      .redirect_pc   (redirect_pc),
-      .row_alloc     (row_alloc_q),
-      .row_owner     (row_owner_q),
-      .row_slot      (row_slot),
-      .list_head     (list_head),
-      .res_take      (res_take),
-      .flush         (flush_now),
-      .flush_all     (flush_all_now),
-      .flush_age     (flush_age_now),
-      .flush_pc      (flush_pc_now),
-      .cut_id        (cut_id),
-      .partial       (partial),
-      .cut_row       (cut_row),
-      .cut_col       (cut_col),
-      .cut_distance  (cut_distance),
-      .flush_rows    (flush_rows)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .lane_valid     (resolve.early_valid),
+      .lane_id        (lane_id),
+      .lane_age       (lane_age),
+      .lane_mispredict(lane_mispredict),
+      .res_id         (res_id),
+      .res_target     (res_target),
+      .full_take      (full_take),
+      .full_redirect  (full_redirect),
+      .redirect_pc    (redirect_pc),
+      .new_row_valid  (dispatch.new_row_valid),
+      .new_row        (dispatch.new_row),
+      .row_alloc      (row_alloc_q),
+      .row_owner      (row_owner_q),
+      .row_slot       (row_slot),
+      .list_head      (list_head),
+      .res_take       (res_take),
+      .res_mispredict (res_mispredict),
+      .res_row        (res_row),
+      .res_col        (res_col),
+      .flush          (flush_now),
+      .flush_all      (flush_all_now),
+      .flush_age      (flush_age_now),
+      .flush_pc       (flush_pc_now),
+      .cut_id         (cut_id),
+      .partial        (partial),
+      .cut_slot       (cut_slot),
+      .cut_col        (cut_col),
+      .cut_cols       (cut_cols),
+      .cut_distance   (cut_distance),
+      .flush_rows     (flush_rows),
+      .entry_cut      (entry_cut)
   );
 
   // Every thread shows a full flush while the engine is in reset

@@ -4,7 +4,9 @@
 
 module dsc_rob_chk
   import dsc_pkg::*;
-(
+#(
+    parameter int SlotWidth = 6
+) (
     input logic clk,
     input logic rst_n,
 
@@ -40,6 +42,11 @@ module dsc_rob_chk
     input logic [NumThreads-1:0]                  res_valid,
     input resolve_t [NumThreads-1:0]              res,
     input logic [NumThreads-1:0]                  skip,
+
+    // Row order and the rows that this cycle's flush squashes
+    input logic [   RobRows-1:0][SlotWidth-1:0] row_slot,
+    input logic [NumThreads-1:0][SlotWidth-1:0] list_head,
+    input logic [   RobRows-1:0]                flush_rows,
 
     // Walk read-out
     input logic                    walk_start,
@@ -179,6 +186,24 @@ module dsc_rob_chk
     a_cut_same_cycle :
     assert property (res_valid[t] && res[t].mispredict |->
                      flush_valid[t] && (flush_all[t] || flush_age[t] == res[t].age + age_t'(1)));
+
+    a_cut_from_register :
+    assert property (flush_valid[t] && !flush_all[t] |-> res_valid[t] && res[t].mispredict);
+  end
+
+  // The rows squashed by a partial flush are those after the branch's row in
+  // the owner's list, ordered from this cycle's head. The ROB takes them from
+  // terms registered in cycle 0, so this is formed again from the register.
+  for (genvar r = 0; r < RobRows; r++) begin : g_cut_rows
+    logic [SlotWidth-1:0] distance;
+    logic [SlotWidth-1:0] cut_distance;
+    assign distance = row_slot[r] - list_head[row_owner[r]];
+    assign cut_distance = row_slot[res[row_owner[r]].rob_id[RobIdWidth-1:RobColWidth]]
+        - list_head[row_owner[r]];
+
+    a_cut_rows :
+    assert property (row_alloc[r] && flush_valid[row_owner[r]] && !flush_all[row_owner[r]] |->
+                     flush_rows[r] == (distance > cut_distance));
   end
 
   a_rows_bound :
@@ -186,7 +211,9 @@ module dsc_rob_chk
 
 endmodule
 
-bind dsc_rob dsc_rob_chk u_chk (
+bind dsc_rob dsc_rob_chk #(
+    .SlotWidth(SlotWidth)
+) u_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .disp_thread    (dispatch.thread),
@@ -216,6 +243,9 @@ bind dsc_rob dsc_rob_chk u_chk (
     .res_valid      (resolve.valid),
     .res            (resolve.res),
     .skip           (skip),
+    .row_slot       (row_slot),
+    .list_head      (list_head),
+    .flush_rows     (flush_rows),
     .walk_start     (walk.start),
     .walk_thread    (u_walk.thread_q),
     .walk_left      (u_walk.start_left),

@@ -22,18 +22,19 @@ module dsc_rob_entry
     input complete_t [NumCompLanes-1:0] comp,
     input poison_t                      cancel,
 
-    // Accepted resolutions
-    input logic    [NumThreads-1:0] res_take,
-    input rob_id_t [NumThreads-1:0] res_id,
-    input logic    [NumThreads-1:0] res_mispredict,
+    // Accepted resolutions, with the row and column of each branch
+    input logic [NumThreads-1:0]              res_take,
+    input logic [NumThreads-1:0]              res_mispredict,
+    input logic [NumThreads-1:0][RobRows-1:0] res_row,
+    input logic [NumThreads-1:0][RobCols-1:0] res_col,
 
     // Squash region of this cycle's flush
-    input logic [NumThreads-1:0]                  flush,
-    input logic [NumThreads-1:0]                  flush_all,
-    input logic [NumThreads-1:0]                  partial,
-    input logic [NumThreads-1:0][RobRowWidth-1:0] cut_row,
-    input logic [NumThreads-1:0][RobColWidth-1:0] cut_col,
-    input logic [   RobRows-1:0]                  flush_rows,
+    input logic [NumThreads-1:0]              flush,
+    input logic [NumThreads-1:0]              flush_all,
+    input logic [NumThreads-1:0]              partial,
+    input logic [NumThreads-1:0][RobCols-1:0] cut_cols,
+    input logic [   RobRows-1:0]              flush_rows,
+    input logic [   RobRows-1:0][RobCols-1:0] entry_cut,
 
     // Entries
     output rob_state_t   [RobRows-1:0][RobCols-1:0] state,
@@ -63,9 +64,10 @@ module dsc_rob_entry
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The entry's own mark lies after the branch of its row owner's lane, and
+  // the owner of a live uop's row is the uop's thread
   function automatic logic squashed(thread_t thread, rob_id_t id);
-    return flush[thread] && (flush_all[thread] || flush_rows[row_of(id)] ||
-                             (row_of(id) == cut_row[thread] && col_of(id) > cut_col[thread]));
+    return flush[thread] && (flush_all[thread] || entry_cut[row_of(id)][col_of(id)]);
   endfunction
 
   // ===========================================================================
@@ -163,14 +165,14 @@ module dsc_rob_entry
       end
     end
     for (int t = 0; t < NumThreads; t++) begin
-      row_t row;
-      col_t col;
-      row = row_of(res_id[t]);
-      col = col_of(res_id[t]);
-      if (res_take[t]) begin
-        state_d[row][col].resolved = 1'b1;
-        if (res_mispredict[t]) begin
-          state_d[row][col].mispredict = 1'b1;
+      for (int r = 0; r < RobRows; r++) begin
+        for (int c = 0; c < RobCols; c++) begin
+          if (res_take[t] && res_row[t][r] && res_col[t][c]) begin
+            state_d[r][c].resolved = 1'b1;
+            if (res_mispredict[t]) begin
+              state_d[r][c].mispredict = 1'b1;
+            end
+          end
         end
       end
     end
@@ -182,9 +184,11 @@ module dsc_rob_entry
       end
     end
     for (int t = 0; t < NumThreads; t++) begin
-      for (int c = 0; c < RobCols; c++) begin
-        if (partial[t] && col_t'(c) > cut_col[t]) begin
-          state_d[cut_row[t]][c] = '0;
+      for (int r = 0; r < RobRows; r++) begin
+        for (int c = 0; c < RobCols; c++) begin
+          if (partial[t] && res_row[t][r] && cut_cols[t][c]) begin
+            state_d[r][c] = '0;
+          end
         end
       end
     end

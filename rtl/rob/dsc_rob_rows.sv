@@ -25,11 +25,11 @@ module dsc_rob_rows
     input logic    [   RobRows-1:0]      commit_rows,
 
     // Flush of this cycle and its squash region
-    input logic [NumThreads-1:0]                  flush,
-    input logic [NumThreads-1:0]                  flush_all,
-    input logic [NumThreads-1:0][RobRowWidth-1:0] cut_row,
-    input logic [NumThreads-1:0][  SlotWidth-1:0] cut_distance,
-    input logic [   RobRows-1:0]                  flush_rows,
+    input logic [NumThreads-1:0]                flush,
+    input logic [NumThreads-1:0]                flush_all,
+    input logic [NumThreads-1:0][SlotWidth-1:0] cut_slot,
+    input logic [NumThreads-1:0][SlotWidth-1:0] cut_distance,
+    input logic [   RobRows-1:0]                flush_rows,
 
     // Rows appended this cycle
     output logic [1:0] append_ok,
@@ -134,7 +134,7 @@ module dsc_rob_rows
           list_head[t] <= head_next[t];
           if (flush[t]) begin
             // The list ends at the branch's row, which becomes the tail row
-            list_tail_q[t] <= row_slot[cut_row[t]] + slot_t'(1);
+            list_tail_q[t] <= cut_slot[t] + slot_t'(1);
             list_count[t]  <= count_cut[t];
           end else begin
             list_tail_q[t] <= list_tail_q[t] + slot_t'(rows_in[t]);

@@ -47,7 +47,7 @@ module tb_dsc_rob;
       .flush        (flush_bus.rob),
       .walk         (walk_bus.rob),
       .retire       (commit_bus.rob),
-      .resolve      (resolve_bus.listen),
+      .resolve      (resolve_bus.rob),
       .poison       (poison_bus.listen),
       .events       (event_bus.rob),
       .comp_valid   (comp_valid),
@@ -65,12 +65,18 @@ module tb_dsc_rob;
 
   // The lane reaches the reorder buffer registered, after the filter that
   // drops a resolution squashed by the flush of its own cycle
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int k = 0; k < NumThreads; k++) begin
-      resolve_bus.valid[k] <= rst_n && resolve_lane.valid[k] && !(flush_valid[k] && (flush_all[k]
+      resolve_bus.early_valid[k] = rst_n && resolve_lane.valid[k] && !(flush_valid[k] && (flush_all[k]
           || !age_younger(flush_age[k], resolve_lane.res[k].age)));
-      resolve_bus.res[k] <= resolve_lane.res[k];
     end
+  end
+
+  assign resolve_bus.early_res = resolve_lane.res;
+
+  always_ff @(posedge clk) begin
+    resolve_bus.valid <= resolve_bus.early_valid;
+    resolve_bus.res   <= resolve_lane.res;
   end
 
   // ===========================================================================

@@ -61,12 +61,18 @@ module tb_rob;
 
   // The reorder buffer sees each lane registered, after the filter that
   // drops a resolution squashed by the flush of its own cycle
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int k = 0; k < NumThreads; k++) begin
-      resolve_if.valid[k] <= rst_n && resolve_lane.valid[k] && !(flush_valid[k] && (flush_all[k]
+      resolve_if.early_valid[k] = rst_n && resolve_lane.valid[k] && !(flush_valid[k] && (flush_all[k]
           || !age_younger(flush_age[k], resolve_lane.res[k].age)));
-      resolve_if.res[k] <= resolve_lane.res[k];
     end
+  end
+
+  assign resolve_if.early_res = resolve_lane.res;
+
+  always_ff @(posedge clk) begin
+    resolve_if.valid <= resolve_if.early_valid;
+    resolve_if.res   <= resolve_lane.res;
   end
 
   dsc_rob u_rob (
