@@ -606,9 +606,13 @@ not meet the cancel mask of that cycle and no flush of the thread in that cycle
 squashes its branch. It is therefore ignored when such a flush has
 ``flush_all`` set or an age at or older than the branch's own. dsc_replay
 applies this filter and registers the accepted lane, with its checkpoint
-reference, at the engine's boundary. The filtered lane of cycle 0 drives only
-the front end, whose actions are thread-wide and need no age compare. Every
-other unit acts on the register in cycle 1. The registered resolution marks its
+reference, at the engine's boundary. The filtered lane of cycle 0 drives the
+front end, whose actions are thread-wide and need no age compare. Every other
+unit acts on the register in cycle 1. The ROB's squash needs an age compare
+that does not fit behind the register, so the ROB orders its rows and entries
+against the lane in cycle 0 and registers the result beside the boundary
+register, with its own copy of the lane's valid and mispredict bits
+(section 8.1). Its actions stay in cycle 1. The registered resolution marks its
 branch resolved and mispredicted in the ROB in cycle 1, unless a full flush of
 the thread in cycle 1 squashes it. An accepted mispredict is repaired from its
 checkpoint when its checkpoint reference is valid and names a held checkpoint,
@@ -1042,6 +1046,15 @@ thread's tail row, closed as above, and its columns after the branch are dead.
 In this build dispatch does not refill a cut row. When the head reaches the
 dead columns, it passes them in one cycle without commit, and the row then
 returns to the pool.
+
+The rows after the branch are found in cycle 0 of the repair or walk. Each row
+is compared with the branch's row by its distance from the owner's head in the
+owner's row list, and the branch's own row marks its later columns. A row
+appended in cycle 0 is younger than any resolving branch and is marked
+without a compare. The order of the rows does not change between cycles 0 and
+1, because commit cannot pass the unresolved branch and a row freed in cycle 0
+reaches the pool in cycle 1 at the earliest. In cycle 1 the registered marks
+are only combined with the registered mispredict and the full flush.
 
 The ROB reports to dispatch the rows and the uops that each thread holds. The
 uops that a partial flush squashes are counted from their ages, which are
