@@ -206,6 +206,26 @@ module dsc_rob_chk
                      flush_rows[r] == (distance > cut_distance));
   end
 
+  // A row appended in the lane's cycle 0 is marked without a compare
+  logic [RobRows-1:0] appended_q;
+  logic [RobRows-1:0] cut_appended;
+
+  always_ff @(posedge clk) begin
+    appended_q <= '0;
+    for (int k = 0; k < 2; k++) begin
+      if (append_ok[k]) appended_q[new_row[k]] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < RobRows; r++) begin
+      cut_appended[r] = appended_q[r] && flush_rows[r] && !flush_all[row_owner[r]];
+    end
+  end
+
+  c_cut_appended :
+  cover property (cut_appended != '0);
+
   a_rows_bound :
   assert property (rows_held[0] + rows_held[1] <= RobRowWidth'(RobRows));
 
