@@ -34,8 +34,6 @@ module dsc_rob_exc
 
   localparam int KeyWidth = SlotWidth + RobColWidth;
   localparam int Cands = NumCompLanes + 1;
-  localparam int Levels = $clog2(Cands);
-  localparam int Leaves = 2 ** Levels;
 
   typedef struct packed {
     logic [SlotWidth-1:0]   slot;
@@ -56,24 +54,21 @@ module dsc_rob_exc
   // Program order of two entries of a thread is the order of their rows in
   // the thread's list, so the key is the row's distance from the list head.
   for (genvar t = 0; t < NumThreads; t++) begin : g_thread
-    logic    [    Levels:0][Leaves-1:0]               cand_valid;
-    logic    [    Levels:0][Leaves-1:0][KeyWidth-1:0] cand_key;
-    record_t [    Levels:0][Leaves-1:0]               cand;
-    logic    [KeyWidth-1:0]                           cut_key;
+    logic    [   Cands-1:0]               cand_valid;
+    logic    [   Cands-1:0][KeyWidth-1:0] cand_key;
+    record_t [   Cands-1:0]               cand;
+    logic    [   Cands-1:0]               oldest;
+    logic    [KeyWidth-1:0]               cut_key;
 
     always_comb begin
-      cand_valid       = '0;
-      cand_key         = '0;
-      cand             = '0;
-
-      // Leaves: the record, then every completion lane of this thread
-      cand_valid[0][0] = record_valid_q[t];
-      cand_key[0][0]   = {record_q[t].slot - list_head[t], record_q[t].col};
-      cand[0][0]       = record_q[t];
+      // Candidates: the record, then every completion lane of this thread
+      cand_valid[0] = record_valid_q[t];
+      cand_key[0]   = {record_q[t].slot - list_head[t], record_q[t].col};
+      cand[0]       = record_q[t];
       for (int l = 0; l < NumCompLanes; l++) begin
-        cand_valid[0][l+1] = lane_valid[l] && (lane_thread[l] == thread_t'(t));
-        cand_key[0][l+1] = {lane_slot[l] - list_head[t], lane_col[l]};
-        cand[0][l+1] = '{
+        cand_valid[l+1] = lane_valid[l] && (lane_thread[l] == thread_t'(t));
+        cand_key[l+1] = {lane_slot[l] - list_head[t], lane_col[l]};
+        cand[l+1] = '{
             slot: lane_slot[l],
             col: lane_col[l],
             cause: lane_cause[l],
@@ -81,32 +76,32 @@ module dsc_rob_exc
         };
       end
 
-      // Pairwise reduction, the smaller key is older
-      for (int level = 0; level < Levels; level++) begin
-        for (int n = 0; n < (Leaves >> (level + 1)); n++) begin
-          if (cand_valid[level][2*n] && (!cand_valid[level][2*n+1]
-              || cand_key[level][2*n] <= cand_key[level][2*n+1])) begin
-            cand_valid[level+1][n] = 1'b1;
-            cand_key[level+1][n]   = cand_key[level][2*n];
-            cand[level+1][n]       = cand[level][2*n];
-          end else begin
-            cand_valid[level+1][n] = cand_valid[level][2*n+1];
-            cand_key[level+1][n]   = cand_key[level][2*n+1];
-            cand[level+1][n]       = cand[level][2*n+1];
+      // Every pair is compared at once, because a reduction tree of compares
+      // and key selects does not fit behind the head's fan-out. The smaller
+      // key is older, and of two equal keys the lower candidate wins.
+      for (int i = 0; i < Cands; i++) begin
+        oldest[i] = cand_valid[i];
+        for (int j = 0; j < Cands; j++) begin
+          if (j < i && cand_valid[j] && cand_key[j] <= cand_key[i]) begin
+            oldest[i] = 1'b0;
+          end
+          if (j > i && cand_valid[j] && cand_key[j] < cand_key[i]) begin
+            oldest[i] = 1'b0;
           end
         end
       end
 
-      record_d[t] = cand[Levels][0];
+      record_d[t] = '0;
+      for (int i = 0; i < Cands; i++) begin
+        record_d[t] = record_d[t] | (cand[i] & {$bits(record_t) {oldest[i]}});
+      end
 
       // The oldest candidate lies after the branch only when every one does,
-      // so a record is kept when any candidate is at or before the branch.
-      // This is judged at the leaves, beside the reduction, to keep the cut
-      // off the end of it.
+      // so a record is kept when any candidate is at or before the branch
       cut_key = {cut_slot[t] - list_head[t], cut_col[t]};
       record_valid_d[t] = 1'b0;
       for (int n = 0; n < Cands; n++) begin
-        if (cand_valid[0][n] && !(cut[t] && cand_key[0][n] > cut_key)) begin
+        if (cand_valid[n] && !(cut[t] && cand_key[n] > cut_key)) begin
           record_valid_d[t] = 1'b1;
         end
       end
