@@ -63,8 +63,9 @@ module tb_dsc_rob;
       .flush_pc     (flush_pc)
   );
 
-  // The lane reaches the reorder buffer registered, after the filter that
-  // drops a resolution squashed by the flush of its own cycle
+  // The lane is filtered as at the boundary, dropping a resolution squashed
+  // by the flush of its own cycle, and the reorder buffer sees it both in
+  // that cycle and registered
   always_comb begin
     for (int k = 0; k < NumThreads; k++) begin
       resolve_bus.early_valid[k] = rst_n && resolve_lane.valid[k] && !(flush_valid[k] && (flush_all[k]

@@ -59,8 +59,9 @@ module tb_rob;
   age_t      [  NumThreads-1:0] flush_age;
   pc_t       [  NumThreads-1:0] flush_pc;
 
-  // The reorder buffer sees each lane registered, after the filter that
-  // drops a resolution squashed by the flush of its own cycle
+  // The lane is filtered as at the boundary, dropping a resolution squashed
+  // by the flush of its own cycle, and the reorder buffer sees it both in
+  // that cycle and registered
   always_comb begin
     for (int k = 0; k < NumThreads; k++) begin
       resolve_if.early_valid[k] = rst_n && resolve_lane.valid[k] && !(flush_valid[k] && (flush_all[k]
