@@ -579,11 +579,13 @@ A trace checkpoint holds the following:
 
 A decode-group checkpoint holds the map after the group's writes and the heads.
 
-The map is written into the checkpoint at the end of R1. The heads, the slot
-record and the exit positions are written one cycle later, from a register
-that R1's flush and repair kill has already reached. No resolution can name a
-bundle's checkpoint before its uops have been dispatched, so no repair reads
-these entries before they are written.
+The checkpoint is taken in R1, and its map, heads, slot record and exit
+positions are written one cycle later, from registers that R1's flush and
+repair kill has already reached. The map is merged in R2 from the map that R1
+read and the bundle's new tags, because a merge in R1 does not fit in the
+cycle behind the bundle's port delay. No resolution can name a bundle's
+checkpoint before its uops have been dispatched, so no repair reads these
+entries before they are written.
 
 A trace checkpoint covers the trace's conditional branches and a trace-ending
 indirect jump. A decode-group checkpoint covers the group's control transfer.

@@ -919,7 +919,7 @@ Proof             Property                                                Engine
 rename_isolation  A thread's speculative map, checkpoints and free-list   smtbmc       induction
                   share keep their values while the thread has no         yices,
                   bundle, resolution, flush or walk of its own (for the   depth 4
-                  checkpoints, in that cycle and the one before), and
+                  checkpoints, in that cycle and the two before), and
                   its restore and walk outputs follow its own traffic
 rename_serial     At repair cycle 1 the restored map and heads equal the  smtbmc       bounded
                   checkpoint's map and heads with the line renamed one    bitwuzla
@@ -975,8 +975,8 @@ Id  Proof             Unit          Bug
 ==  ================  ============  ================================================
 1   rename_isolation  dsc_free      A release of one thread is pushed onto the free
                                     lists of both
-2   rename_serial     dsc_ckpt      Repair advances the heads over every recorded
-                                    slot, not only those up to the exit
+2   rename_serial     dsc_ckpt      The heads formed for an exit also count the
+                                    slots after it in the same bundle
 3   rename_partition  dsc_free      A full flush sets the allocation head to the
                                     commit head before this cycle's commits
 ==  ================  ============  ================================================

@@ -5,7 +5,8 @@
 interface dsc_ckpt_if;
   import dsc_pkg::*;
 
-  // Capture in R1, up to two trace starts of the bundle's thread
+  // Capture in R1, up to two trace starts of the bundle's thread. The maps
+  // of the starts follow one cycle later.
   map_t [1:0]                          snap;
   ptag_ref_t [BundleWidth-1:0]         new_tag;
 

@@ -25,11 +25,27 @@ module dsc_ckpt
     ckpt_id_t id;
   } line_ckpt_t;
 
-  // Slot record of a trace checkpoint
+  // Slot of a trace line as it passes R1
   typedef struct packed {
     map_write_t            dst;
     logic [TraceExits-1:0] last_writer;
   } slot_entry_t;
+
+  // Stored slot record: bit k of merge is set when a repair at exit k takes
+  // the slot's tag into the map entry at index
+  typedef struct packed {
+    logic [ArchIndexWidth-1:0] index;
+    ptag_t                     tag;
+    logic [TraceExits-1:0]     merge;
+  } slot_store_t;
+
+  // Heads of one exit, on their way into the entry
+  typedef struct packed {
+    logic       write;
+    ckpt_id_t   id;
+    logic [1:0] exit;
+    heads_t     heads;
+  } exit_write_t;
 
   // ===========================================================================
   // State
@@ -46,8 +62,17 @@ module dsc_ckpt
   map_t [NumThreads-1:0][CkptsPerThread-1:0] map_q;
   heads_t [NumThreads-1:0][CkptsPerThread-1:0] heads_q;
   logic [NumThreads-1:0][CkptsPerThread-1:0] trace_q;
-  slot_entry_t [NumThreads-1:0][CkptsPerThread-1:0][TraceSlots-1:0] slot_q;
-  slot_idx_t [NumThreads-1:0][CkptsPerThread-1:0][TraceExits-1:0] exit_slot_q;
+  slot_store_t [NumThreads-1:0][CkptsPerThread-1:0][TraceSlots-1:0] slot_q;
+
+  // The heads of each exit's repair, and the heads and exits of the line so
+  // far, are formed as the records are written, which keeps the slot count
+  // and the exit positions off the cycle-1 repair
+  heads_t [NumThreads-1:0][CkptsPerThread-1:0][TraceExits-1:0] exit_heads_q;
+  heads_t [NumThreads-1:0][CkptsPerThread-1:0] run_heads_q;
+  logic [NumThreads-1:0][CkptsPerThread-1:0][TraceExits-1:0] seen_q;
+
+  // Two slots merged into one register, for the checker
+  logic [NumThreads-1:0] merge_overlap;
 
   // Repair and walk requests of cycle 1, per thread
   logic [NumThreads-1:0] repair_start;
@@ -360,6 +385,92 @@ module dsc_ckpt
       end
     end
 
+    // =========================================================================
+    // Record stage
+    // =========================================================================
+
+    // A checkpoint captured in this cycle starts from its capture heads and
+    // from no slots
+    logic [CkptsPerThread-1:0] fresh;
+    heads_t [CkptsPerThread-1:0] start_heads;
+
+    always_comb begin
+      for (int c = 0; c < CkptsPerThread; c++) begin
+        fresh[c]       = 1'b0;
+        start_heads[c] = heads_q[t][c];
+        for (int i = 1; i >= 0; i--) begin
+          if (capture_here && capture_q[i] && capture_id_q[i] == ckpt_id_t'(c)) begin
+            fresh[c]       = 1'b1;
+            start_heads[c] = capture_heads_q[i];
+          end
+        end
+      end
+    end
+
+    // Heads after each lane and exits recorded before it, in the lane's own
+    // checkpoint
+    logic [BundleWidth-1:0][TraceExits-1:0] lane_seen;
+    slot_store_t [BundleWidth-1:0] lane_store;
+    heads_t [BundleWidth-1:0] lane_heads;
+
+    always_comb begin
+      for (int l = 0; l < BundleWidth; l++) begin
+        ckpt_id_t id;
+        heads_t   base;
+        logic [2:0] int_step;
+        logic [2:0] fp_step;
+        id           = record_q[l].id;
+        base         = fresh[id] ? start_heads[id] : run_heads_q[t][id];
+        lane_seen[l] = fresh[id] ? '0 : seen_q[t][id];
+        int_step     = '0;
+        fp_step      = '0;
+        for (int j = 0; j <= l; j++) begin
+          if (record_q[j].slot_write && record_q[j].id == id) begin
+            if (record_q[j].entry.dst.valid && record_q[j].entry.dst.areg.fp) begin
+              fp_step = fp_step + 3'd1;
+            end
+            if (record_q[j].entry.dst.valid && !record_q[j].entry.dst.areg.fp) begin
+              int_step = int_step + 3'd1;
+            end
+            if (j < l && record_q[j].exit_write) begin
+              lane_seen[l][record_q[j].exit] = 1'b1;
+            end
+          end
+        end
+
+        lane_store[l].index = map_index(record_q[l].entry.dst.areg);
+        lane_store[l].tag   = record_q[l].entry.dst.tag;
+        lane_store[l].merge = record_q[l].entry.last_writer & ~lane_seen[l]
+            & {TraceExits{record_q[l].entry.dst.valid}};
+
+        lane_heads[l].int_ptr = int_advance(base.int_ptr[IntPtrWidth-1:0], 5'(int_step));
+        lane_heads[l].fp_ptr  = fp_advance(base.fp_ptr[FpPtrWidth-1:0], 5'(fp_step));
+      end
+    end
+
+    // The heads of the exits are stored a cycle later still, which keeps
+    // the head adders off the select into every entry. A resolution reaches
+    // an exit only after its uop has left R3.
+    logic                            exit_go_q;
+    exit_write_t [BundleWidth-1:0] exit_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        exit_go_q <= 1'b0;
+      end else begin
+        exit_go_q <= record_here;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int l = 0; l < BundleWidth; l++) begin
+        exit_q[l].write <= record_q[l].exit_write;
+        exit_q[l].id    <= record_q[l].id;
+        exit_q[l].exit  <= record_q[l].exit;
+        exit_q[l].heads <= lane_heads[l];
+      end
+    end
+
     for (genvar c = 0; c < CkptsPerThread; c++) begin : g_entry
       logic [1:0] take;
       logic [TraceExits-1:0] set_pending;
@@ -437,19 +548,18 @@ module dsc_ckpt
       // =======================================================================
 
       always_ff @(posedge clk) begin
-        if (take[0]) begin
-          map_q[t][c]   <= ckpt.snap[0];
-          trace_q[t][c] <= bundle.trace;
-        end else if (take[1]) begin
-          map_q[t][c]   <= ckpt.snap[1];
+        if (|take) begin
           trace_q[t][c] <= bundle.trace;
         end
       end
 
+      // The map snapshots arrive from the map table one cycle after R1
       always_ff @(posedge clk) begin
         if (capture_here && capture_q[0] && capture_id_q[0] == ckpt_id_t'(c)) begin
+          map_q[t][c]   <= ckpt.snap[0];
           heads_q[t][c] <= capture_heads_q[0];
         end else if (capture_here && capture_q[1] && capture_id_q[1] == ckpt_id_t'(c)) begin
+          map_q[t][c]   <= ckpt.snap[1];
           heads_q[t][c] <= capture_heads_q[1];
         end
       end
@@ -469,12 +579,17 @@ module dsc_ckpt
         end
       end
 
+      // A new line clears the merge bits left by the entry's last line, which
+      // can be longer than this one
       for (genvar k = 0; k < TraceSlots; k++) begin : g_slot
         always_ff @(posedge clk) begin
+          if (fresh[c]) begin
+            slot_q[t][c][k].merge <= '0;
+          end
           for (int l = 0; l < BundleWidth; l++) begin
             if (record_here && record_q[l].slot_write && record_q[l].id == ckpt_id_t'(c)
                 && record_q[l].slot == slot_idx_t'(k)) begin
-              slot_q[t][c][k] <= record_q[l].entry;
+              slot_q[t][c][k] <= lane_store[l];
             end
           end
         end
@@ -483,10 +598,25 @@ module dsc_ckpt
       for (genvar k = 0; k < TraceExits; k++) begin : g_exit
         always_ff @(posedge clk) begin
           for (int l = 0; l < BundleWidth; l++) begin
-            if (record_here && record_q[l].exit_write && record_q[l].id == ckpt_id_t'(c)
-                && record_q[l].exit == 2'(k)) begin
-              exit_slot_q[t][c][k] <= record_q[l].slot;
+            if (exit_go_q && exit_q[l].write && exit_q[l].id == ckpt_id_t'(c)
+                && exit_q[l].exit == 2'(k)) begin
+              exit_heads_q[t][c][k] <= exit_q[l].heads;
             end
+          end
+        end
+      end
+
+      // The last lane of the checkpoint carries its heads and exits on
+      always_ff @(posedge clk) begin
+        if (fresh[c]) begin
+          run_heads_q[t][c] <= start_heads[c];
+          seen_q[t][c]      <= '0;
+        end
+        for (int l = 0; l < BundleWidth; l++) begin
+          if (record_here && record_q[l].slot_write && record_q[l].id == ckpt_id_t'(c)) begin
+            run_heads_q[t][c] <= lane_heads[l];
+            seen_q[t][c]      <= lane_seen[l]
+                | (record_q[l].exit_write ? TraceExits'(1 << record_q[l].exit) : '0);
           end
         end
       end
@@ -547,36 +677,39 @@ module dsc_ckpt
   // ===========================================================================
 
   // A trace checkpoint's map takes, for each register, the slot at or before
-  // the exit whose last-writer bit for that exit is set; the heads advance
-  // over the slots allocated up to the exit
+  // the exit whose last-writer bit for that exit is set, and its heads are
+  // those formed for the exit
   for (genvar t = 0; t < NumThreads; t++) begin : g_repair
     ckpt_id_t entry;
     logic [1:0] exit_index;
-    logic [TraceSlots-1:0] up_to_exit;
-    logic [TraceSlots-1:0] merge_slot;
-    logic [4:0] int_slots;
-    logic [4:0] fp_slots;
 
     assign entry      = resolve.res[t].ckpt.id;
     assign exit_index = resolve.res[t].ckpt.exit;
 
+    // At most one slot is the last writer of a register at an exit, so the
+    // slots are merged by an OR without priority
+    logic [NumArchRegs-1:0] merge_hit;
+    logic [NumArchRegs-1:0] merge_again;
+    map_t merge_tag;
+
     always_comb begin
-      int_slots = '0;
-      fp_slots  = '0;
+      merge_hit   = '0;
+      merge_again = '0;
+      merge_tag   = '0;
       for (int k = 0; k < TraceSlots; k++) begin
-        slot_entry_t slot;
-        slot          = slot_q[t][entry][k];
-        up_to_exit[k] = slot_idx_t'(k) <= exit_slot_q[t][entry][exit_index];
-        merge_slot[k] = up_to_exit[k] && slot.dst.valid && slot.last_writer[exit_index];
-        if (up_to_exit[k] && slot.dst.valid) begin
-          if (slot.dst.areg.fp) begin
-            fp_slots = fp_slots + 5'd1;
-          end else begin
-            int_slots = int_slots + 5'd1;
+        slot_store_t slot;
+        slot = slot_q[t][entry][k];
+        for (int r = 0; r < NumArchRegs; r++) begin
+          if (slot.merge[exit_index] && slot.index == ArchIndexWidth'(r)) begin
+            merge_again[r] = merge_again[r] || merge_hit[r];
+            merge_hit[r]   = 1'b1;
+            merge_tag[r]   = merge_tag[r] | slot.tag;
           end
         end
       end
     end
+
+    assign merge_overlap[t] = trace_q[t][entry] && (merge_again != '0);
 
     // A walk starts from the architectural map and the commit heads
     always_comb begin
@@ -584,10 +717,9 @@ module dsc_ckpt
       if (walk_request[t]) begin
         ckpt.restore_map[t] = flush.arch_map[t];
       end else if (trace_q[t][entry]) begin
-        for (int k = 0; k < TraceSlots; k++) begin
-          if (merge_slot[k]) begin
-            ckpt.restore_map[t][map_index(slot_q[t][entry][k].dst.areg)] =
-                slot_q[t][entry][k].dst.tag;
+        for (int r = 0; r < NumArchRegs; r++) begin
+          if (merge_hit[r]) begin
+            ckpt.restore_map[t][r] = merge_tag[r];
           end
         end
       end
@@ -600,10 +732,7 @@ module dsc_ckpt
       end else if (!repair_start[t]) begin
         heads.restore_head[t] = walk_head_next;
       end else if (trace_q[t][entry]) begin
-        heads.restore_head[t].int_ptr =
-            int_advance(heads_q[t][entry].int_ptr[IntPtrWidth-1:0], int_slots);
-        heads.restore_head[t].fp_ptr =
-            fp_advance(heads_q[t][entry].fp_ptr[FpPtrWidth-1:0], fp_slots);
+        heads.restore_head[t] = exit_heads_q[t][entry][exit_index];
       end
     end
 

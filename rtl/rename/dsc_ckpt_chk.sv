@@ -31,7 +31,8 @@ module dsc_ckpt_chk
     input thread_t                                                            walk_thread,
     input logic                                                               walk_start,
     input logic                                                               walk_end,
-    input logic         [ NumThreads-1:0]                                     restore
+    input logic         [ NumThreads-1:0]                                     restore,
+    input logic         [ NumThreads-1:0]                                     overlap
 );
 
   // A walk reads at most every entry of the reorder buffer, from the cycle
@@ -124,6 +125,10 @@ module dsc_ckpt_chk
     a_walk_restore :
     assert property (walk_request[t] |-> restore[t] && pause[t]);
 
+    // A repair merges each register from one slot at most
+    a_merge_one_slot :
+    assert property (repair[t] |-> !overlap[t]);
+
     a_pause_held :
     assert property (pause[t] |-> hold[t]);
 
@@ -210,5 +215,6 @@ bind dsc_ckpt dsc_ckpt_chk u_ckpt_chk (
     .walk_thread (walk_thread_q),
     .walk_start  (walk.start),
     .walk_end    (walk_end),
-    .restore     (ckpt.restore)
+    .restore     (ckpt.restore),
+    .overlap     (merge_overlap)
 );

@@ -44,26 +44,60 @@ module dsc_ckpt_formal_chk
   // Thread activity
   // ===========================================================================
 
-  // Records act one cycle after their request, so a thread is quiet only
-  // when neither this cycle nor the one before carried its traffic
+  // Records act up to two cycles after their request, so a thread is quiet
+  // only when neither this cycle nor the two before carried its traffic
   logic [NumThreads-1:0] active;
   logic [NumThreads-1:0] active_q;
+  logic [NumThreads-1:0] active_q2;
   logic [NumThreads-1:0] quiet;
   logic [NumThreads-1:0] touched;
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_active
     assign active[t] = (bundle_valid && bundle_thread == thread_t'(t)) || resolve_valid[t] ||
         flush_valid[t] || walk_pause[t];
-    assign quiet[t] = !active[t] && !active_q[t];
+    assign quiet[t] = !active[t] && !active_q[t] && !active_q2[t];
     assign touched[t] = restore[t] || head_restore[t] || (walk && walk_thread == thread_t'(t));
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active_q <= '1;
+      active_q  <= '1;
+      active_q2 <= '1;
     end else begin
-      active_q <= active;
+      active_q  <= active;
+      active_q2 <= active_q;
     end
+  end
+
+  // ===========================================================================
+  // Bundle one cycle after R1
+  // ===========================================================================
+
+  // The design stores a checkpoint's map one cycle after R1, so the serial
+  // model takes each bundle in that cycle, beside the snapshot it stores
+  logic late_go;
+  thread_t late_thread;
+  logic late_trace;
+  bundle_lane_t [BundleWidth-1:0] late_lane;
+  ptag_ref_t [BundleWidth-1:0] late_new_tag;
+  ckpt_ref_t [BundleWidth-1:0] late_ckpt;
+  heads_t late_head;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_go <= 1'b0;
+    end else begin
+      late_go <= r1_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    late_thread  <= bundle_thread;
+    late_trace   <= bundle_trace;
+    late_lane    <= bundle_lane;
+    late_new_tag <= new_tag;
+    late_ckpt    <= lane_ckpt;
+    late_head    <= head[bundle_thread];
   end
 
   // ===========================================================================
@@ -87,20 +121,20 @@ module dsc_ckpt_formal_chk
     logic   second;
     logic   line;
     heads_t bundle_heads;
-    line_map     = line_map_q[bundle_thread];
-    line_heads   = line_heads_q[bundle_thread];
-    bundle_heads = head[bundle_thread];
+    line_map     = line_map_q[late_thread];
+    line_heads   = line_heads_q[late_thread];
+    bundle_heads = late_head;
     second       = 1'b0;
     for (int l = 0; l < BundleWidth; l++) begin
-      line = bundle_lane[l].line;
-      if (bundle_lane[l].valid && bundle_lane[l].trace_start) begin
+      line = late_lane[l].line;
+      if (late_lane[l].valid && late_lane[l].trace_start) begin
         line_map[line]   = snap[second];
         line_heads[line] = bundle_heads;
         second           = 1'b1;
       end
-      if (bundle_lane[l].valid && is_renamed(bundle_lane[l].uop.dst)) begin
-        line_map[line][map_index(bundle_lane[l].uop.dst.areg)] = new_tag[l].tag;
-        if (bundle_lane[l].uop.dst.areg.fp) begin
+      if (late_lane[l].valid && is_renamed(late_lane[l].uop.dst)) begin
+        line_map[line][map_index(late_lane[l].uop.dst.areg)] = late_new_tag[l].tag;
+        if (late_lane[l].uop.dst.areg.fp) begin
           line_heads[line].fp_ptr = advance(line_heads[line].fp_ptr, 9'(FpPregsPerThr));
           bundle_heads.fp_ptr     = advance(bundle_heads.fp_ptr, 9'(FpPregsPerThr));
         end else begin
@@ -115,9 +149,9 @@ module dsc_ckpt_formal_chk
   end
 
   always_ff @(posedge clk) begin
-    if (r1_go && bundle_trace) begin
-      line_map_q[bundle_thread]   <= line_map;
-      line_heads_q[bundle_thread] <= line_heads;
+    if (late_go && late_trace) begin
+      line_map_q[late_thread]   <= line_map;
+      line_heads_q[late_thread] <= line_heads;
     end
   end
 
@@ -129,11 +163,11 @@ module dsc_ckpt_formal_chk
   // A decode group checkpoint holds the map and heads after the whole group
   always_ff @(posedge clk) begin
     for (int l = 0; l < BundleWidth; l++) begin
-      if (r1_go && lane_ckpt[l].valid) begin
-        exit_map_q[bundle_thread][lane_ckpt[l].id][lane_ckpt[l].exit] <=
-            bundle_trace ? lane_map[l] : snap[0];
-        exit_heads_q[bundle_thread][lane_ckpt[l].id][lane_ckpt[l].exit] <=
-            bundle_trace ? lane_heads[l] : group_heads;
+      if (late_go && late_ckpt[l].valid) begin
+        exit_map_q[late_thread][late_ckpt[l].id][late_ckpt[l].exit] <=
+            late_trace ? lane_map[l] : snap[0];
+        exit_heads_q[late_thread][late_ckpt[l].id][late_ckpt[l].exit] <=
+            late_trace ? lane_heads[l] : group_heads;
       end
     end
   end
@@ -203,7 +237,7 @@ endmodule
 bind dsc_ckpt dsc_ckpt_formal_chk #(
     .EntryBits($bits(
         {used_q[0], open_q[0], pending_q[0], line_q[0], older_q[0], map_q[0], heads_q[0],
-         trace_q[0], slot_q[0], exit_slot_q[0]}
+         trace_q[0], slot_q[0], exit_heads_q[0], run_heads_q[0], seen_q[0]}
     ))
 ) u_formal_chk (
     .clk            (clk),
@@ -230,8 +264,8 @@ bind dsc_ckpt dsc_ckpt_formal_chk #(
     .repair         (events.repair),
     .entry_state    ({
         {used_q[1], open_q[1], pending_q[1], line_q[1], older_q[1], map_q[1], heads_q[1],
-         trace_q[1], slot_q[1], exit_slot_q[1]},
+         trace_q[1], slot_q[1], exit_heads_q[1], run_heads_q[1], seen_q[1]},
         {used_q[0], open_q[0], pending_q[0], line_q[0], older_q[0], map_q[0], heads_q[0],
-         trace_q[0], slot_q[0], exit_slot_q[0]}
+         trace_q[0], slot_q[0], exit_heads_q[0], run_heads_q[0], seen_q[0]}
     })
 );

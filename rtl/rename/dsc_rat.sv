@@ -261,9 +261,7 @@ module dsc_rat
     end
   end
 
-  assign r1_map_next  = merge_map(r1_map, map_write, dst_index, new_tag);
-  assign ckpt.snap[0] = merge_map(r1_map, map_write & snap_mask[0], dst_index, new_tag);
-  assign ckpt.snap[1] = merge_map(r1_map, map_write & snap_mask[1], dst_index, new_tag);
+  assign r1_map_next = merge_map(r1_map, map_write, dst_index, new_tag);
 
   for (genvar l = 0; l < BundleWidth; l++) begin : g_ckpt_tag
     assign ckpt.new_tag[l] = '{valid: dst_valid[l], tag: new_tag[l]};
@@ -434,6 +432,34 @@ module dsc_rat
       end
     end
   end
+
+  // ===========================================================================
+  // R2 checkpoint snapshots
+  // ===========================================================================
+
+  // The snapshots are merged in R2 from the map as R1 read it and the R1 lane
+  // writes, which keeps the map merge off the bundle path. The checkpoint
+  // unit stores them one cycle after its R1 capture, before any repair can
+  // name the new entry. The registers load on any bundle, held or not,
+  // because only a bundle that took a checkpoint is read back.
+  map_t                                        snap_base_q;
+  logic     [            1:0][BundleWidth-1:0] snap_write_q;
+  map_idx_t [BundleWidth-1:0]                  r2_dst_index;
+
+  always_ff @(posedge clk) begin
+    if (bundle.valid) begin
+      snap_base_q     <= r1_map;
+      snap_write_q[0] <= map_write & snap_mask[0];
+      snap_write_q[1] <= map_write & snap_mask[1];
+    end
+  end
+
+  for (genvar l = 0; l < BundleWidth; l++) begin : g_dst_index
+    assign r2_dst_index[l] = map_index(r2_lane[l].uop.dst.areg);
+  end
+
+  assign ckpt.snap[0] = merge_map(snap_base_q, snap_write_q[0], r2_dst_index, r2_new_tag);
+  assign ckpt.snap[1] = merge_map(snap_base_q, snap_write_q[1], r2_dst_index, r2_new_tag);
 
   // ===========================================================================
   // R2 source select

@@ -12,6 +12,10 @@ module tb_dsc_ckpt;
 
   localparam int WatchdogCycles = 100000;
 
+  // A resolution names a branch whose bundle has left R3, as dispatch lies
+  // behind it
+  localparam int ResolveAfterRename = 3;
+
   logic clk = 1'b0;
   logic rst_n;
 
@@ -220,10 +224,15 @@ module tb_dsc_ckpt;
     ckpt_ref_t ref_;
     ckpt_obj obj;
     rob_entry entry;
+    int renamed;
   endclass
 
   ckpt_obj live[NumThreads][$];
   ckpt_obj by_id[NumThreads][CkptsPerThread];
+
+  // Checkpoints taken in the last R1, whose maps the next cycle brings
+  ckpt_obj snap_due[$];
+  int snap_due_index[$];
   ckpt_obj line_ref[NumThreads][2];
 
   res_item res_pool[NumThreads][$];
@@ -274,6 +283,8 @@ module tb_dsc_ckpt;
       commit_heads[t].fp_ptr = 8'(rnd_range(0, FpPregsPerThr - 1));
       arch[t] = {NumArchRegs{9'(rnd())}};
     end
+    snap_due.delete();
+    snap_due_index.delete();
     port_active = 1'b0;
     port_served = 0;
     rd_active   = 1'b0;
@@ -581,9 +592,11 @@ module tb_dsc_ckpt;
 
     // Resolutions in random order over the outstanding branches
     for (int t = 0; t < NumThreads; t++) begin
-      if (!flush_thread[t] && res_pool[t].size() > 0 && chance(resolve_percent)) begin
-        int pick;
-        pick = rnd_range(0, res_pool[t].size() - 1);
+      int pick;
+      pick = (res_pool[t].size() > 0) ? rnd_range(0, res_pool[t].size() - 1) : 0;
+      // A branch resolves only after its bundle has left R3
+      if (!flush_thread[t] && res_pool[t].size() > 0 && chance(resolve_percent) &&
+          cycle - res_pool[t][pick].renamed >= ResolveAfterRename) begin
         if (pick != 0) begin
           out_of_order++;
         end
@@ -624,6 +637,13 @@ module tb_dsc_ckpt;
     int pick;
     rob_entry lane_entry[BundleWidth];
     age_t group_age;
+
+    // Maps of the checkpoints taken one cycle ago
+    foreach (snap_due[i]) begin
+      snap_due[i].snap = ckpt.snap[snap_due_index[i]];
+    end
+    snap_due.delete();
+    snap_due_index.delete();
 
     // Checkpoints that nothing holds are freed at this edge
     for (int th = 0; th < NumThreads; th++) begin
@@ -749,7 +769,8 @@ module tb_dsc_ckpt;
             obj.open    = bundle.trace;
             obj.pending = '0;
             obj.trace   = bundle.trace;
-            obj.snap    = ckpt.snap[bundle.trace ? starts : 0];
+            snap_due.push_back(obj);
+            snap_due_index.push_back(bundle.trace ? starts : 0);
             obj.age_first = bundle.trace ? lane_entry[l].age : group_age;
             ints = 0;
             fps  = 0;
@@ -830,6 +851,7 @@ module tb_dsc_ckpt;
             item.ref_ = seen;
             item.obj = obj;
             item.entry = lane_entry[l];
+            item.renamed = cycle;
             res_pool[t].push_back(item);
           end else begin
             // No checkpoint: a mispredict of this branch is walked
@@ -839,6 +861,7 @@ module tb_dsc_ckpt;
             item.ref_ = seen;
             item.obj = null;
             item.entry = lane_entry[l];
+            item.renamed = cycle;
             res_pool[t].push_back(item);
           end
         end else if (ckpt.lane_ckpt[l].valid) begin
