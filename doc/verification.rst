@@ -62,8 +62,9 @@ dsc_rat          The rename block against a serial-rename model: decode
                  one-cycle repair, six uops a cycle
 dsc_free         Six pops and six pushes a cycle per class, the partition of
                  free, mapped and awaiting-release tags every cycle, flushes
-dsc_ckpt         Capture, coverage, exits resolving out of order, freeing
-                 exactly once, all 16 free when a thread drains, repair
+dsc_ckpt         Capture, coverage, exits resolving out of order from the
+                 third cycle after R1, freeing exactly once, all 16 free
+                 when a thread drains, repair
 dsc_disp         Steering, ROB rows, ready table with poison, dispatch
                  meeting a broadcast, LSQ credits
 dsc_sched        Back-to-back ALU issue, mixed latencies on one port,
@@ -984,26 +985,26 @@ Id  Proof             Unit          Bug
 10.4 Results
 -----------
 
-The results are given in the following table. They were measured on the
-proofs with the registered resolution lane, three at a time, by
-``make build/formal/rename_isolation.result build/formal/rename_serial.result
-build/formal/rename_partition.result`` (the rules that ``make formal`` runs),
-which took 265 s in all on a machine shared with other builds at a load
-average of 24 to 37 on 8 cores. The planted bugs were run by
+The results are given in the following table. They were measured by
+``make formal``, two proofs at a time, on the sources whose checkpoints take
+their map in R2 and form each exit's repair heads as the slots are recorded,
+on a machine shared with other builds at a load average of 12 to 20 on 8
+cores. The planted bugs 1 and 3 were run before that change by
 ``make build/formal/rename_planted.result``, the rule of
-``make formal-planted``, in 190 s at the same load.
+``make formal-planted``, in 190 s at a load average of 24 to 37. Planted bug 2
+was run alone after it, by ``dv/formal/run_planted.sh`` on its own row.
 
 ================  =============================  =============  ========  =========
 Proof             Size                           Depth          Time (s)  Planted
 ================  =============================  =============  ========  =========
-rename_isolation  8 tags a class, 2 threads,     induction (4)        56  caught
+rename_isolation  8 tags a class, 2 threads,     induction (4)        67  caught
                   3 registers, 2 checkpoints
-rename_serial     The same, traffic on thread 0  8                   265  caught
-rename_partition  The same, traffic on thread 0  8                   234  caught
+rename_serial     The same, traffic on thread 0  8                   158  caught
+rename_partition  The same, traffic on thread 0  8                   195  caught
 ================  =============================  =============  ========  =========
 
 Each planted bug ended in a counterexample, the first in step 2 after 83 s,
-the second in step 4 after 150 s and the third in step 5 after 103 s. Before
+the second in step 4 after 33 s and the third in step 5 after 103 s. Before
 the resolution lane was registered, the three proofs took up to 1,423 s each
 on the same machine at a load average of 40 to 80, so ``FORMAL_TIMEOUT`` is
 set to 1,800 s. The time on 2 idle cores was not measured.

@@ -451,7 +451,7 @@ module dsc_ckpt
     // The heads of the exits are stored a cycle later still, which keeps
     // the head adders off the select into every entry. A resolution reaches
     // an exit only after its uop has left R3.
-    logic                            exit_go_q;
+    logic                          exit_go_q;
     exit_write_t [BundleWidth-1:0] exit_q;
 
     always_ff @(posedge clk) begin
