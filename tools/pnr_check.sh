@@ -1,51 +1,144 @@
 #!/usr/bin/env bash
 # =============================================================================
-# pnr_check.sh : sign-off checks on a finished layout
+# pnr_check.sh : sign-off figures of the laid-out units
 # =============================================================================
 
 set -uo pipefail
 
-work=$1
-nickname=$2
-logs=$work/logs/asap7/$nickname/base
-results=$work/results/asap7/$nickname/base
-platform=$FLOW_HOME/platforms/asap7
+mode=$1
+shift
 
-for file in "$logs/5_2_route.json" "$logs/6_report.json" "$results/6_final.def"; do
-  [[ -f $file ]] || { echo "missing $file"; exit 1; }
-done
+columns="%-11s %9s %8s %8s %8s %8s %5s %5s %5s %10s  %s\n"
 
-# Router DRC, antennas and slack over both corners, from the flow's metrics
-python3 - "$logs/5_2_route.json" "$logs/6_report.json" << 'PY' || exit 1
+header() {
+  printf "$columns" unit cells "WC setup" "WC hold" "BC setup" "BC hold" drc ant open eqcheck verdict
+}
+
+# figure NAME: one value of figures.txt, or "missing"
+figure() {
+  awk -v name="$1" '$1 == name { print $2; found = 1 } END { if (!found) print "missing" }' "$folder/figures.txt"
+}
+
+case $mode in
+
+  # =============================================================================
+  # A unit that stopped before its layout ended
+  # =============================================================================
+  stop)
+    folder=$1
+    unit=$(basename "$folder")
+    printf "$columns" "$unit" - - - - - - - - - "FAIL ($2)" > "$folder/row.txt"
+    cat "$folder/row.txt"
+    exit 1
+    ;;
+
+  # =============================================================================
+  # Figures of a finished layout
+  # =============================================================================
+  unit)
+    folder=$1
+    nickname=$2
+    logs=$folder/logs/asap7/$nickname/base
+    results=$folder/results/asap7/$nickname/base
+    variables=$folder/objects/asap7/$nickname/base/vars.sh
+    : > "$folder/figures.txt"
+
+    for file in "$logs/5_2_route.json" "$logs/6_report.json" "$variables" \
+      "$results/6_final.v" "$results/6_final.sdc" "$results/6_final.spef" "$results/6_final.def"; do
+      [[ -f $file ]] || { echo "missing $file"; exit 1; }
+    done
+
+    # Cells, router DRC and antennas from the flow's metrics
+    python3 - "$logs/5_2_route.json" "$logs/6_report.json" >> "$folder/figures.txt" << 'PY' || exit 1
 import json, sys
 route = json.load(open(sys.argv[1]))
 finish = json.load(open(sys.argv[2]))
-checks = [
-    ("router DRC violations", route["detailedroute__route__drc_errors"], lambda v: v == 0),
-    ("antenna violating nets", route["detailedroute__antenna__violating__nets"], lambda v: v == 0),
-    ("setup worst slack (ps)", finish["finish__timing__setup__ws"], lambda v: v >= 0),
-    ("hold worst slack (ps)", finish["finish__timing__hold__ws"], lambda v: v >= 0),
-]
-bad = 0
-for name, value, good in checks:
-    verdict = "ok" if good(value) else "FAILS"
-    bad += verdict != "ok"
-    print(f"{name:28s} {value:>12} {verdict}")
-sys.exit(1 if bad else 0)
+for name, source, key in (
+    ("cells", finish, "finish__design__instance__count__stdcell"),
+    ("drc", route, "detailedroute__route__drc_errors"),
+    ("antenna", route, "detailedroute__antenna__violating__nets"),
+):
+    if key not in source:
+        sys.exit(f"missing metric {key}")
+    print(name, source[key])
 PY
 
-# Opens in the routed wiring
-script=$work/check_wiring.tcl
-{
-  echo "read_lef $platform/lef/asap7_tech_1x_201209.lef"
-  echo "read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef"
-  echo "read_lef $platform/lef/fakeram7_64x256.lef"
-  echo "read_def $results/6_final.def"
-  echo 'set faults [check_wiring]'
-  echo 'puts "wiring faults $faults"'
-  echo 'exit [expr {$faults != 0}]'
-} > "$script"
-laypnr -exit "$script" > "$work/check_wiring.log" 2>&1
-status=$?
-grep -E '^wiring faults' "$work/check_wiring.log" || { tail -20 "$work/check_wiring.log"; exit 1; }
-exit $status
+    # Setup and hold at both corners, by the open timer on the flow's extraction
+    source "$variables"
+    FINAL_NETLIST=$results/6_final.v FINAL_SDC=$results/6_final.sdc FINAL_SPEF=$results/6_final.spef \
+      sta -no_init -exit "$(dirname "$0")/../syn/corner_timing.tcl" > "$folder/timing.log" 2>&1
+    awk '$1 == "corner" { print $2 "_" $3, $4 }' "$folder/timing.log" >> "$folder/figures.txt"
+
+    # Opens in the routed wiring
+    script=$folder/check_wiring.tcl
+    {
+      echo "read_lef $PLATFORM_DIR/lef/asap7_tech_1x_201209.lef"
+      echo "read_lef $PLATFORM_DIR/lef/asap7sc7p5t_28_R_1x_220121a.lef"
+      for lef in ${ADDITIONAL_LEFS:-}; do echo "read_lef $lef"; done
+      echo "read_def $results/6_final.def"
+      echo 'puts "wiring faults [check_wiring]"'
+    } > "$script"
+    laypnr -exit "$script" > "$folder/check_wiring.log" 2>&1
+    awk '/^wiring faults/ { print "open", $3 }' "$folder/check_wiring.log" >> "$folder/figures.txt"
+    ;;
+
+  # =============================================================================
+  # Row of a unit, from its figures and its equivalence result
+  # =============================================================================
+  row)
+    folder=$1
+    unit=$2
+    [[ -f $folder/figures.txt ]] || : > "$folder/figures.txt"
+    equivalence=$(cat "$folder/eq/result" 2> /dev/null || echo missing)
+    faults=()
+
+    for name in WC_setup WC_hold BC_setup BC_hold; do
+      value=$(figure $name)
+      [[ $value =~ ^-?[0-9.]+$ ]] || { faults+=("$name $value"); continue; }
+      awk -v v="$value" 'BEGIN { exit !(v < 0) }' && faults+=("$name")
+    done
+    for name in drc antenna open; do
+      value=$(figure $name)
+      [[ $value == 0 ]] || faults+=("$name $value")
+    done
+    [[ $(figure cells) =~ ^[0-9]+$ ]] || faults+=("cells")
+    [[ $equivalence == pass ]] || faults+=("eqcheck $equivalence")
+
+    verdict=PASS
+    ((${#faults[@]} == 0)) || verdict="FAIL ($(IFS=,; echo "${faults[*]}"))"
+    printf "$columns" "$unit" "$(figure cells)" "$(figure WC_setup)" "$(figure WC_hold)" \
+      "$(figure BC_setup)" "$(figure BC_hold)" "$(figure drc)" "$(figure antenna)" \
+      "$(figure open)" "$equivalence" "$verdict" > "$folder/row.txt"
+    header
+    cat "$folder/row.txt"
+    [[ $verdict == PASS ]]
+    ;;
+
+  # =============================================================================
+  # Table of every unit
+  # =============================================================================
+  table)
+    root=$1
+    shift
+    failed=0
+    header
+    for unit in "$@"; do
+      if [[ -f $root/$unit/row.txt ]]; then
+        cat "$root/$unit/row.txt"
+      else
+        printf "$columns" "$unit" - - - - - - - - - "FAIL (no result)"
+      fi
+      grep -q " PASS$" "$root/$unit/row.txt" 2> /dev/null || failed=$((failed + 1))
+    done
+    if ((failed)); then
+      echo "FAIL  pnr $(basename "$root"): $failed of $# units"
+      exit 1
+    fi
+    echo "PASS  pnr $(basename "$root"): $# units"
+    ;;
+
+  *)
+    echo "unknown mode $mode"
+    exit 1
+    ;;
+esac

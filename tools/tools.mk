@@ -57,32 +57,70 @@ synth: FORCE
 # Layout
 # =============================================================================
 
-# The stock flow runs with the router in place of OpenROAD and takes the
-# netlist of the synthesis run below, made from the flow's own variables
-PNR_TOP ?= dsc_top
-PNR_DIR := $(BUILD)/pnr/$(VARIANT)
-PNR_WORK := $(CURDIR)/$(PNR_DIR)
-PNR_NETLIST := $(PNR_WORK)/$(PNR_TOP).v
-PNR_VARS := $(PNR_WORK)/objects/asap7/$(PNR_TOP)_$(VARIANT)/base/vars.sh
-ORFS := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DSC_VARIANT=$(VARIANT) DSC_TOP=$(PNR_TOP) \
-  WORK_HOME=$(PNR_WORK) NUM_CORES=$(NPROC) PNR_TOOL=laypnr
+# The engine is laid out unit by unit, smallest first within each group. The
+# stock flow runs with laypnr in place of OpenROAD and takes gatesyn's netlist
+# of the same unit, made from the flow's own variables.
+PNR_UNITS ?= dsc_pm dsc_free dsc_tc dsc_rob dsc_ckpt \
+  dsc_tsel dsc_rat dsc_tfill dsc_replay dsc_disp dsc_sched
+PNR_CORES ?= 3
+PNR_ROOT := $(BUILD)/pnr/$(VARIANT)
 
+pnr_work = $(CURDIR)/$(PNR_ROOT)/$(1)
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk DSC_VARIANT=$(VARIANT) DSC_TOP=$(1) \
+  WORK_HOME=$(call pnr_work,$(1)) NUM_CORES=$(PNR_CORES) PNR_TOOL=laypnr
+
+# Each unit leaves its row in row.txt, whatever step it stops at
 pnr: FORCE
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "FAIL  pnr: FLOW_HOME must name the layout flow"; exit 1; }
-	@test -n "$(filter $(PNR_TOP),$(MODULES))" || { echo "FAIL  pnr: $(PNR_TOP) is not in $(FLIST)"; exit 1; }
-	@rm -rf $(PNR_DIR)
-	@mkdir -p $(PNR_DIR)
-	@$(ORFS) vars > $(PNR_DIR)/vars.log 2>&1 || { cat $(PNR_DIR)/vars.log; echo "FAIL  pnr: flow variables"; exit 1; }
-	@( source $(PNR_VARS) && mkdir -p $$RESULTS_DIR $$REPORTS_DIR \
-	  && $(GATESYN) --run-record $(PNR_DIR)/synth.run.json --orfs -o $(PNR_NETLIST) ) > $(PNR_DIR)/synth.log 2>&1 \
-	  || { tail -30 $(PNR_DIR)/synth.log; echo "FAIL  pnr $(VARIANT) $(PNR_TOP): synthesis"; exit 1; }
-	@$(ORFS) OPENROAD_EXE=$$(command -v $(LAYPNR)) SYNTH_NETLIST_FILES=$(PNR_NETLIST) finish \
-	  > $(PNR_DIR)/flow.log 2>&1 \
-	  || { tail -40 $(PNR_DIR)/flow.log; echo "FAIL  pnr $(VARIANT) $(PNR_TOP): layout"; exit 1; }
-	@tools/pnr_check.sh $(PNR_WORK) $(PNR_TOP)_$(VARIANT) \
-	  || { echo "FAIL  pnr $(VARIANT) $(PNR_TOP): sign-off checks"; exit 1; }
-	@echo "PASS  pnr $(VARIANT) $(PNR_TOP)  ($(PNR_DIR))"
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || true; \
+	done
+	@tools/pnr_check.sh table $(PNR_ROOT) $(PNR_UNITS)
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: FORCE
+	@test -n "$(filter $*,$(MODULES))" || { echo "FAIL  pnr: $* is not in $(FLIST)"; exit 1; }
+	@rm -rf $(PNR_ROOT)/$*
+	@mkdir -p $(PNR_ROOT)/$*
+	@echo "$*  layout started $$(date -u +%H:%M)"
+	@$(call pnr_flow,$*) vars > $(PNR_ROOT)/$*/vars.log 2>&1 \
+	  || tools/pnr_check.sh stop $(PNR_ROOT)/$* "flow variables"
+	@( source $(call pnr_work,$*)/objects/asap7/$*_$(VARIANT)/base/vars.sh \
+	  && mkdir -p $$RESULTS_DIR $$REPORTS_DIR \
+	  && SYNTH_GATESYN_STAGES=$(call pnr_work,$*)/stages /usr/bin/time -f 'cpu %U %S %M' $(GATESYN) --run-record $(PNR_ROOT)/$*/synth.run.json --orfs \
+	    -o $(call pnr_work,$*)/$*.v ) > $(PNR_ROOT)/$*/synth.log 2>&1 \
+	  || tools/pnr_check.sh stop $(PNR_ROOT)/$* synthesis
+	@/usr/bin/time -f 'cpu %U %S %M' $(call pnr_flow,$*) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
+	  SYNTH_NETLIST_FILES=$(call pnr_work,$*)/$*.v finish > $(PNR_ROOT)/$*/flow.log 2>&1 \
+	  || tools/pnr_check.sh stop $(PNR_ROOT)/$* layout
+	@tools/pnr_check.sh unit $(PNR_ROOT)/$* $*_$(VARIANT) || echo "$*  figures incomplete"
+	@$(MAKE) --no-print-directory eqcheck-$*
+	@tools/pnr_check.sh row $(PNR_ROOT)/$* $*
+
+# =============================================================================
+# Equivalence of a routed unit
+# =============================================================================
+
+# The reference is the unit's RTL as written, the candidate the routed
+# netlist. Both sit one folder below the check's own folder, as the checker
+# refuses inputs in its working folder.
+EQ_LIBS = $(ASAP7_LIBS)
+EQ_BUDGET_S ?= 1800
+
+$(addprefix eqcheck-,$(PNR_UNITS)): eqcheck-%: FORCE
+	@rm -rf $(PNR_ROOT)/$*/eq
+	@mkdir -p $(PNR_ROOT)/$*/eq/in
+	@cp $(call pnr_work,$*)/results/asap7/$*_$(VARIANT)/base/6_final.v $(PNR_ROOT)/$*/eq/in/net.v
+	@$(GATESYN) ref --top $* $(addprefix --lib ,$(EQ_LIBS)) $(addprefix -D,$(SYNTH_DEFINES)) \
+	  --findings $(PNR_ROOT)/$*/eq/in/ref.found -o $(PNR_ROOT)/$*/eq/in/ref.v $(RTL_FILES) \
+	  > $(PNR_ROOT)/$*/eq/ref.log 2>&1 \
+	  || { echo "fail" > $(PNR_ROOT)/$*/eq/result; echo "$*  eqcheck: reference not written"; exit 0; }
+	@tools/eqcheck_job.sh $(PNR_ROOT)/$*/eq $* $(call pnr_work,$*)/stages $(EQ_BUDGET_S) $(EQ_LIBS) \
+	  > $(PNR_ROOT)/$*/eq/job.yaml
+	@cd $(PNR_ROOT)/$*/eq && /usr/bin/time -f 'cpu %U %S %M' eqcheck --config job.yaml > check.log 2>&1; \
+	  status=$$?; echo "$$status" > exit; \
+	  case $$status in 0) echo pass;; 1) echo differ;; 2) echo undecided;; *) echo "error $$status";; esac > result; \
+	  echo "$*  eqcheck: $$(cat result)"
 
 # =============================================================================
 # Checkers in the simulator
