@@ -4,6 +4,10 @@
 
 DSC_VARIANT ?= smt2
 DSC_TOP ?= dsc_top
+
+# Units laid out at the reduced sizes of the proofs, because their full size
+# does not finish within a layout run here
+DSC_SMALL_UNITS ?= dsc_disp dsc_sched dsc_replay
 DSC_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
 
 # =============================================================================
@@ -16,7 +20,8 @@ export DESIGN_NICKNAME  = $(DSC_TOP)_$(DSC_VARIANT)
 
 export VERILOG_FILES    = $(addprefix $(DSC_ROOT)/rtl/,$(shell awk '{ sub(/\/\/.*/, ""); \
   for (i = 1; i <= NF; i++) if ($$i ~ /\.s?v$$/) print $$i }' $(DSC_ROOT)/rtl/dsc_$(DSC_VARIANT).f))
-export VERILOG_DEFINES  = -DDSC_ASAP7 $(if $(filter lite,$(DSC_VARIANT)),-DDSC_LITE)
+export VERILOG_DEFINES  = -DDSC_ASAP7 $(if $(filter lite,$(DSC_VARIANT)),-DDSC_LITE) \
+  $(if $(filter $(DSC_TOP),$(DSC_SMALL_UNITS)),-DDSC_SMALL)
 export SDC_FILE         = $(DSC_ROOT)/syn/dsc_top.sdc
 
 # =============================================================================
