@@ -101,9 +101,9 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: FORCE
 # Equivalence of a routed unit
 # =============================================================================
 
-# The reference is the unit's RTL as written, the candidate the routed
-# netlist. Both sit one folder below the check's own folder, as the checker
-# refuses inputs in its working folder.
+# The reference is the unit's RTL as written, with the defines of its layout,
+# and the candidate is the routed netlist. Both sit one folder below the
+# check's own folder, as the checker refuses inputs in its working folder.
 EQ_LIBS = $(ASAP7_LIBS)
 EQ_BUDGET_S ?= 1800
 
@@ -111,8 +111,9 @@ $(addprefix eqcheck-,$(PNR_UNITS)): eqcheck-%: FORCE
 	@rm -rf $(PNR_ROOT)/$*/eq
 	@mkdir -p $(PNR_ROOT)/$*/eq/in
 	@cp $(call pnr_work,$*)/results/asap7/$*_$(VARIANT)/base/6_final.v $(PNR_ROOT)/$*/eq/in/net.v
-	@$(GATESYN) ref --top $* $(addprefix --lib ,$(EQ_LIBS)) $(addprefix -D,$(SYNTH_DEFINES)) \
-	  --findings $(PNR_ROOT)/$*/eq/in/ref.found -o $(PNR_ROOT)/$*/eq/in/ref.v $(RTL_FILES) \
+	@( source $(call pnr_work,$*)/objects/asap7/$*_$(VARIANT)/base/vars.sh \
+	  && $(GATESYN) ref --top $* $(addprefix --lib ,$(EQ_LIBS)) $$VERILOG_DEFINES \
+	    --findings $(PNR_ROOT)/$*/eq/in/ref.found -o $(PNR_ROOT)/$*/eq/in/ref.v $(RTL_FILES) ) \
 	  > $(PNR_ROOT)/$*/eq/ref.log 2>&1 \
 	  || { echo "fail" > $(PNR_ROOT)/$*/eq/result; echo "$*  eqcheck: reference not written"; exit 0; }
 	@tools/eqcheck_job.sh $(PNR_ROOT)/$*/eq $* $(call pnr_work,$*)/stages $(EQ_BUDGET_S) $(EQ_LIBS) \
