@@ -6,8 +6,8 @@ DSC_VARIANT ?= smt2
 DSC_TOP ?= dsc_top
 
 # Units laid out at the reduced sizes of the proofs, because their full size
-# does not finish within a layout run here
-DSC_SMALL_UNITS ?= dsc_disp dsc_sched dsc_replay
+# (100,000 to 480,000 cells) does not finish within a layout run here
+DSC_SMALL_UNITS ?= dsc_rob dsc_ckpt dsc_rat dsc_disp dsc_sched dsc_replay
 DSC_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
 
 # =============================================================================
@@ -40,6 +40,13 @@ export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # =============================================================================
 # Floorplan and placement
 # =============================================================================
+
+# The trace cache's 24 macros take a third of a core at 40%, and the routes
+# to their 512 data pins each overflow it
+ifeq ($(DSC_TOP),dsc_tc)
+  export CORE_UTILIZATION ?= 25
+  export PLACE_DENSITY    ?= 0.45
+endif
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.60
