@@ -48,13 +48,15 @@ case $mode in
       [[ -f $file ]] || { echo "missing $file"; exit 1; }
     done
 
-    # Cells, router DRC and antennas from the flow's metrics
+    # Cells, router DRC, antennas and the flow's own worst slack over both corners
     python3 - "$logs/5_2_route.json" "$logs/6_report.json" >> "$folder/figures.txt" << 'PY' || exit 1
 import json, sys
 route = json.load(open(sys.argv[1]))
 finish = json.load(open(sys.argv[2]))
 for name, source, key in (
     ("cells", finish, "finish__design__instance__count__stdcell"),
+    ("flow_setup", finish, "finish__timing__setup__ws"),
+    ("flow_hold", finish, "finish__timing__hold__ws"),
     ("drc", route, "detailedroute__route__drc_errors"),
     ("antenna", route, "detailedroute__antenna__violating__nets"),
 ):
@@ -92,7 +94,7 @@ PY
     equivalence=$(cat "$folder/eq/result" 2> /dev/null || echo missing)
     faults=()
 
-    for name in WC_setup WC_hold BC_setup BC_hold; do
+    for name in WC_setup WC_hold BC_setup BC_hold flow_setup flow_hold; do
       value=$(figure $name)
       [[ $value =~ ^-?[0-9.]+$ ]] || { faults+=("$name $value"); continue; }
       awk -v v="$value" 'BEGIN { exit !(v < 0) }' && faults+=("$name")

@@ -57,18 +57,23 @@ synth: FORCE
 # Layout
 # =============================================================================
 
-# The engine is laid out unit by unit, smallest first within each group. The
-# stock flow runs with laypnr in place of OpenROAD and takes gatesyn's netlist
-# of the same unit, made from the flow's own variables.
-PNR_UNITS ?= dsc_pm dsc_free dsc_tc dsc_rob dsc_ckpt \
-  dsc_tsel dsc_rat dsc_tfill dsc_replay dsc_disp dsc_sched
+# The engine is laid out unit by unit, the units that met the clock in
+# synthesis first. The stock flow runs with laypnr in place of OpenROAD and
+# takes gatesyn's netlist of the same unit, made from the flow's own variables.
+PNR_UNITS ?= dsc_pm dsc_free dsc_rob dsc_ckpt dsc_tc \
+  dsc_replay dsc_disp dsc_sched dsc_rat dsc_tsel dsc_tfill
 PNR_CORES ?= 3
 PNR_ROOT := $(BUILD)/pnr/$(VARIANT)
 
 pnr_work = $(CURDIR)/$(PNR_ROOT)/$(1)
+
+# The floorplan hook has the port clock follow the tree's insertion delay, as
+# the neighbours' registers do. The setting is kept in the design for every
+# later step.
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk DSC_VARIANT=$(VARIANT) DSC_TOP=$(1) \
-  WORK_HOME=$(call pnr_work,$(1)) NUM_CORES=$(PNR_CORES) PNR_TOOL=laypnr
+  WORK_HOME=$(call pnr_work,$(1)) NUM_CORES=$(PNR_CORES) PNR_TOOL=laypnr \
+  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl
 
 # Each unit leaves its row in row.txt, whatever step it stops at
 pnr: FORCE
