@@ -22,6 +22,14 @@ candidate="['in/net.v', '$boxes']"
 
 libraries=$(printf "'%s', " "$@")
 
+# Equal after reset, the active-low resets held for two cycles
+resets=$(grep -o -w -E 'rst_n|presetn' "$folder/in/ref.v" | sort -u | sed 's/$/: 0/' | paste -sd, - | sed 's/,/, /g')
+
+# An x of the reference (a read past an array's end, say) may take any value
+# in the netlist, as synthesis is free to choose one
+unknowns=free
+grep -q -E '^(x|undriven|full_case|parallel_case) ' "$folder/in/ref.found" && unknowns=dont_care
+
 cat << JOB
 input_paths:
   - $golden
@@ -30,7 +38,9 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [${libraries%, }]
 mode: replace
-golden_x: free
+reset: {$resets}
+reset_cycles: 2
+golden_x: $unknowns
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']

@@ -110,7 +110,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: FORCE
 # and the candidate is the routed netlist. Both sit one folder below the
 # check's own folder, as the checker refuses inputs in its working folder.
 EQ_LIBS = $(ASAP7_LIBS)
-EQ_BUDGET_S ?= 1800
+EQ_BUDGET_S ?= 900
 
 $(addprefix eqcheck-,$(PNR_UNITS)): eqcheck-%: FORCE
 	@rm -rf $(PNR_ROOT)/$*/eq
