@@ -426,6 +426,7 @@ module dsc_formal_rob
       a_ages : assert (&age_ok);
       a_group : assert (&group_ok);
       a_group_ages : assert (&group_age_ok);
+      a_lane_idle : assert (u_rob.u_flush.take_q == '0 && u_rob.u_flush.mispredict_q == '0);
     end
   end
 `endif
