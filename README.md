@@ -118,7 +118,7 @@ The following results were measured, each by the make target named.
 | Thread 1's issue rate with thread 0 demoted, and without the throttle | 2.73 and 2.67 uops a cycle | `make top-replay-throttle`      |
 | Line and branch coverage of the shipped RTL, both builds' instrumented runs of a CI rehearsal without three unit testbenches | 100.0% of lines and 99.1% of branches, every unit at 96.7% or more, every cover point reached (target 90%) | `make coverage` |
 | Replay models, pipeline and messages                   | 617,522 and 1,830,839 states, no error   | `make model`                       |
-| Whole engine, synthesis before layout at 2.5 ns        | smt2 1,268,229 cells, worst slack -279 ps, layout estimate -41 ps; lite -519 ps and -189 ps | `make synth`, `make synth VARIANT=lite` |
+| Whole engine, synthesis before layout at 2.5 ns        | smt2 1,336,951 cells, worst slack -452 ps (missed), layout estimate +72 ps; lite -269 ps (missed) and +85 ps | `make synth`, `make synth VARIANT=lite` |
 | Synthesis of the units at 2.5 ns                       | `syn/timing.rst`                         | `make synth SYNTH_TOP=<unit>`      |
 | Layout of the units at both corners, 2.5 ns            | 7 of 11 units pass, routed with no fault and proved equal to their RTL (dsc_pm and dsc_free at full size); dsc_tc misses hold by 56.3 ps at BC, dsc_sched by 16.4 ps; dsc_tsel and dsc_tfill not run | `make pnr`, `make pnr-<unit>` |
 
