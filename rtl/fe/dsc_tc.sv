@@ -116,18 +116,21 @@ module dsc_tc
 
   // A mispredicting thread takes the port in its resolution cycle; its queue and
   // outstanding block are being flushed, so room and the block are not checked.
+  // Of two mispredicting threads, thread 0 takes the port and thread 1 waits.
   // The tag clock enable is left out because it rises with treq_valid, and a
   // ready must never depend on its own valid.
   for (genvar t = 0; t < NumThreads; t++) begin : g_ready
     logic normal;
+    logic first;
 
     assign redirect[t] = resolve_if.early_valid[t] && resolve_if.early_res[t].mispredict;
     assign normal = !outstanding[t] && !f2_miss_of[t]
         && (line_if.lines_free[t] > {1'b0, f2_line_of[t]});
+    assign first = (t == 0) || !redirect[0];
 
     assign treq_ready[t] = rst_n && ctrl_if.trace_en
         && !flush_if.valid[t] && !flush_if.invalidate
-        && (redirect[t] || (normal && !redirect[NumThreads-1-t] && !fill_bubble));
+        && ((redirect[t] && first) || (normal && !redirect[NumThreads-1-t] && !fill_bubble));
   end
 
   assign accept = treq_valid && treq_ready[treq_thread];

@@ -61,6 +61,9 @@ module dsc_tc_chk
       |=> outstanding[$past(
       tresp_thread
   )]);
+  // Two redirects in one cycle leave the port to thread 0
+  a_redirect_order :
+  assert property ((redirect == '1) |-> !treq_ready[1]);
   a_flush_not_ready :
   assert property ((flush_valid & treq_ready) == '0);
   a_invalidate_not_ready :

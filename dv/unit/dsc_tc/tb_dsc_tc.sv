@@ -134,6 +134,7 @@ module tb_dsc_tc;
   ctx_t      m_f2_ctx;
 
   int n_lookups, n_hits, n_fills, n_fill_waits, n_invalidates, n_bubbles, n_multi;
+  int n_pair_redirects;
   int n_fill_drops;
   int n_resident;
   int n_meet_claim, n_meet_write;
@@ -247,6 +248,12 @@ module tb_dsc_tc;
         normal = !m_out[t] && !f2_miss && (int'(line_if.lines_free[t]) > int'(f2_line));
         exp_ready[t] = ctrl_if.trace_en && !flush_if.valid[t] &&
                        !flush_if.invalidate && (redirect[t] || (normal && !redirect[1-t] && !bubble));
+      end
+
+      // Of two redirects in one cycle, thread 0 has the port
+      if (redirect == '1) begin
+        exp_ready[1] = 1'b0;
+        if (!flush_if.valid[0] && !flush_if.invalidate && ctrl_if.trace_en) n_pair_redirects++;
       end
       if (treq_ready !== exp_ready)
         fail($sformatf("treq_ready %b want %b", treq_ready, exp_ready));
@@ -855,6 +862,25 @@ module tb_dsc_tc;
     if (!tresp_valid || tresp_thread != 0) fail("redirect request not answered");
     @(negedge clk);
     end_blocks();
+
+    // Redirects of both threads: thread 0 first, thread 1 held
+    line_if.lines_free = {2'd0, 2'd0};
+    resolve_if.early_valid = 2'b11;
+    resolve_if.early_res[0].mispredict = 1;
+    resolve_if.early_res[1].mispredict = 1;
+    treq_valid = 1;
+    treq_thread = 1;
+    treq_pc = pc_pool[13];
+    @(posedge clk);
+    if (treq_ready != 2'b01) fail($sformatf("ready %b beside two redirects, want 01", treq_ready));
+    @(negedge clk);
+    resolve_if.early_valid = 2'b00;
+    resolve_if.early_res = '0;
+    treq_valid = 0;
+    line_if.lines_free = {2'd2, 2'd2};
+    @(posedge clk);
+    if (tresp_valid) fail("thread 1 taken beside the redirect of thread 0");
+    @(negedge clk);
   endtask
 
   // ===========================================================================
@@ -967,11 +993,11 @@ module tb_dsc_tc;
     for (int run = 0; run < 3; run++) random_traffic(20000, seed * 16 + run);
 
     if (n_hits == 0 || n_fills == 0 || n_invalidates == 0 || n_fill_waits == 0 || n_bubbles == 0 ||
-        n_multi == 0)
-      fail($sformatf("random traffic left a case unvisited: hits %0d fills %0d invalidates %0d waits %0d",
-                     n_hits, n_fills, n_invalidates, n_fill_waits));
-    $display("tb_dsc_tc: %0d lookups, %0d hits (%0d among several ways), %0d fills, %0d fill waits, %0d port bubbles, %0d invalidates",
-             n_lookups, n_hits, n_multi, n_fills, n_fill_waits, n_bubbles, n_invalidates);
+        n_multi == 0 || n_pair_redirects == 0)
+      fail($sformatf("random traffic left a case unvisited: hits %0d fills %0d invalidates %0d waits %0d redirect pairs %0d",
+                     n_hits, n_fills, n_invalidates, n_fill_waits, n_pair_redirects));
+    $display("tb_dsc_tc: %0d lookups, %0d hits (%0d among several ways), %0d fills, %0d fill waits, %0d port bubbles, %0d invalidates, %0d redirect pairs",
+             n_lookups, n_hits, n_multi, n_fills, n_fill_waits, n_bubbles, n_invalidates, n_pair_redirects);
     if (errors == 0) begin
       $display("PASS tb_dsc_tc");
       $finish;
