@@ -262,18 +262,20 @@ void Neighborhood::drive_front_end(PinsIn &in) {
     if (t.active && !t.done && t.blocks.empty()) form_block(t);
   }
 
-  // one lookup a cycle, the redirected thread first
+  // one lookup a cycle, the redirected thread first; of two redirected
+  // threads thread 0, the one whose request ready is high
   if (use_traces_) {
+    auto formed = [this](unsigned k) {
+      const ThreadState &t = threads_[k];
+      return t.active && !t.blocks.empty() && t.blocks.front().state == BlockState::Formed;
+    };
     int chosen = -1;
-    for (unsigned n = 0; n < NumThreads; n++) {
+    for (unsigned k = 0; k < NumThreads && chosen < 0; k++) {
+      if (formed(k) && threads_[k].redirected_now) chosen = k;
+    }
+    for (unsigned n = 0; n < NumThreads && chosen < 0; n++) {
       unsigned k = (lookup_turn_ + n) % NumThreads;
-      ThreadState &t = threads_[k];
-      if (!t.active || t.blocks.empty() || t.blocks.front().state != BlockState::Formed) continue;
-      if (t.redirected_now) {
-        chosen = k;
-        break;
-      }
-      if (chosen < 0) chosen = k;
+      if (formed(k)) chosen = k;
     }
     bool hold = chosen >= 0 && !threads_[chosen].redirected_now && !expect_taken_after_reset_ &&
                 options_.stall > 0.0 && bubble(random_);

@@ -164,6 +164,25 @@ module dsc_top_chk
   end
 
   // ===========================================================================
+  // Lookup order of a pair
+  // ===========================================================================
+
+  // Of two mispredicts accepted in one cycle, thread 0 has the lookup port and
+  // thread 1's request ready is low. Each pair is counted by the thread whose
+  // request was taken in that cycle (2 for none).
+  a_pair_request_order :
+  assert property (pair_taken |-> !treq_ready[1])
+  else $error("thread 1 request ready in a cycle of mispredicts of both threads");
+
+  always_ff @(posedge clk) begin
+    if (rst_n && pair_taken) begin
+      if (request_taken[0]) dsc_chk_event("pair-request-order", 0);
+      else if (request_taken[1]) dsc_chk_event("pair-request-order", 1);
+      else dsc_chk_event("pair-request-order", 2);
+    end
+  end
+
+  // ===========================================================================
   // Repair latency
   // ===========================================================================
 
