@@ -128,8 +128,8 @@ repair-bound              Every single trace-exit repair whose correct-path
                           both threads on one-trace loops (smt2 only)
 repair-pairs              Mispredicts of both threads in one cycle on one-trace
                           loops, each thread's repair latency timed at the ports,
-                          and the thread served first held to the 2-cycle bound
-                          (smt2 only)
+                          the lookup port given to thread 0, and the thread
+                          served first held to the 2-cycle bound (smt2 only)
 alu-chain                 A chain of dependent one-cycle ALU uops, with pairs
                           issued in consecutive cycles counted
 cancel-squash             Memory uops announced in the cycle before their load's
@@ -321,6 +321,8 @@ a_repair_bound              A mispredict accepted in cycle 0 with a valid checkp
                             further mispredict on its lane.
 a_repair_bound_first        The same rule for the thread whose request is taken when
                             both threads' mispredicts are accepted in one cycle
+a_pair_request_order        When both threads' mispredicts are accepted in one cycle,
+                            ``treq_ready[1]`` is low in that cycle
 a_no_notice_in_flush        No LSQ allocation lane carries a thread in a cycle in
                             which that thread's flush is shown
 a_no_select_under_cancel    No uop issues with a poison that meets the cancel mask
@@ -345,6 +347,9 @@ repair-bound                   A repair is checked by a_repair_bound (value:
 repair-bound-missed            a_repair_bound fails (value: thread)
 repair-bound-first-of-two      A repair is checked by a_repair_bound_first
 repair-bound-first-missed      a_repair_bound_first fails
+pair-request-order             A cycle with both threads' mispredicts accepted
+                               is checked by a_pair_request_order (value: the
+                               thread whose request is taken, 2 for none)
 repair-latency-single          A repair of a single accepted mispredict with a
                                valid checkpoint reference, whose thread's first
                                request after the resolution hit, has its first
@@ -384,14 +389,16 @@ are listed in the known issues.
 ========================  =====  ========================================================
 Suite                     Build  Events
 ========================  =====  ========================================================
-repair                    smt2   1,347 repairs checked, 22 missed the bound (counted only)
-repair-bound              smt2   2,055 repairs checked, 38 missed the bound (fails)
-repair-pairs              smt2   112 pairs, the second thread's bundle in R1 in cycle 5
-                                 in 108 and in cycle 4 in 4, 110 first threads checked,
-                                 none missed
-qsort-sha                 smt2   754 repairs checked, 57 missed the bound (counted only)
-corner-simultaneous-walk  smt2   12,592 repairs checked, 2,691 missed the bound, and 42
-                                 of 289 first threads of a pair (counted only)
+repair                    smt2   1,428 repairs checked, 19 missed the bound (counted only),
+                                 267 pairs with the lookup port given to thread 0
+repair-bound              smt2   2,036 repairs checked, 42 missed the bound (fails)
+repair-pairs              smt2   100 pairs, the lookup port given to thread 0 in all,
+                                 thread 1's bundle in R1 in cycle 5 in 94 of 97 and in
+                                 cycle 4 in 3, 95 first threads checked, none missed
+qsort-sha                 smt2   836 repairs checked, 43 missed the bound (counted only)
+corner-simultaneous-walk  smt2   15,516 repairs checked, 2,860 missed the bound, 71 of
+                                 442 first threads of a pair missed (counted only), 611
+                                 pairs with the lookup port given to thread 0
 alu-chain                 smt2   43,428 back-to-back ALU pairs
 alu-chain                 lite   41,504 back-to-back ALU pairs
 cancel-squash             smt2   Passes with the registered resolution; before it, 185
