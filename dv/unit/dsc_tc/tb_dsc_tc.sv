@@ -840,47 +840,41 @@ module tb_dsc_tc;
     wait_cycles(2);
   endtask
 
-  // A mispredict takes the port for its thread in the resolution cycle, past a
-  // full queue and an outstanding block, and holds off the other thread
-  task automatic case_redirect_priority();
-    int waited;
-    request(0, pc_pool[14], ctx_pool[1], 3'b000, waited);
-    wait_cycles(1);
-    line_if.lines_free = {2'd2, 2'd0};
-    resolve_if.early_valid = 2'b01;
-    resolve_if.early_res[0].mispredict = 1;
+  // One request beside the given redirects, then its response or none
+  task automatic redirect_lookup(logic [NumThreads-1:0] redirects, logic [NumThreads-1:0][1:0] free,
+                                 thread_t thread, pc_t pc, logic [NumThreads-1:0] want,
+                                 bit answered);
+    line_if.lines_free = free;
+    resolve_if.early_valid = redirects;
+    for (int t = 0; t < NumThreads; t++) resolve_if.early_res[t].mispredict = redirects[t];
     treq_valid = 1;
-    treq_thread = 0;
-    treq_pc = pc_pool[15];
+    treq_thread = thread;
+    treq_pc = pc;
     @(posedge clk);
-    if (treq_ready != 2'b01) fail($sformatf("redirect ready %b, want 01", treq_ready));
+    if (treq_ready != want)
+      fail($sformatf("ready %b beside redirects %b, want %b", treq_ready, redirects, want));
     @(negedge clk);
-    resolve_if.early_valid = 2'b00;
-    treq_valid = 0;
-    line_if.lines_free = {2'd2, 2'd2};
-    @(posedge clk);
-    if (!tresp_valid || tresp_thread != 0) fail("redirect request not answered");
-    @(negedge clk);
-    end_blocks();
-
-    // Redirects of both threads: thread 0 first, thread 1 held
-    line_if.lines_free = {2'd0, 2'd0};
-    resolve_if.early_valid = 2'b11;
-    resolve_if.early_res[0].mispredict = 1;
-    resolve_if.early_res[1].mispredict = 1;
-    treq_valid = 1;
-    treq_thread = 1;
-    treq_pc = pc_pool[13];
-    @(posedge clk);
-    if (treq_ready != 2'b01) fail($sformatf("ready %b beside two redirects, want 01", treq_ready));
-    @(negedge clk);
-    resolve_if.early_valid = 2'b00;
+    resolve_if.early_valid = '0;
     resolve_if.early_res = '0;
     treq_valid = 0;
     line_if.lines_free = {2'd2, 2'd2};
     @(posedge clk);
-    if (tresp_valid) fail("thread 1 taken beside the redirect of thread 0");
+    if (tresp_valid != answered || (answered && tresp_thread != thread))
+      fail($sformatf("request of thread %0d beside redirects %b %s", thread, redirects,
+                     answered ? "not answered" : "taken"));
     @(negedge clk);
+  endtask
+
+  // A mispredict takes the port for its thread in the resolution cycle, past a
+  // full queue and an outstanding block, and holds off the other thread. Of
+  // two redirects, thread 0 takes the port and thread 1 is held.
+  task automatic case_redirect_priority();
+    int waited;
+    request(0, pc_pool[14], ctx_pool[1], 3'b000, waited);
+    wait_cycles(1);
+    redirect_lookup(2'b01, {2'd2, 2'd0}, 0, pc_pool[15], 2'b01, 1);
+    end_blocks();
+    redirect_lookup(2'b11, {2'd0, 2'd0}, 1, pc_pool[13], 2'b01, 0);
   endtask
 
   // ===========================================================================
