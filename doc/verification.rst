@@ -321,8 +321,8 @@ a_repair_bound              A mispredict accepted in cycle 0 with a valid checkp
                             further mispredict on its lane.
 a_repair_bound_first        The same rule for the thread whose request is taken when
                             both threads' mispredicts are accepted in one cycle
-a_pair_request_order        When both threads' mispredicts are accepted in one cycle,
-                            ``treq_ready[1]`` is low in that cycle
+a_pair_request_order        When both threads' mispredicts are accepted in one
+                            cycle, ``treq_ready[1]`` is low in that cycle
 a_no_notice_in_flush        No LSQ allocation lane carries a thread in a cycle in
                             which that thread's flush is shown
 a_no_select_under_cancel    No uop issues with a poison that meets the cancel mask
@@ -347,9 +347,10 @@ repair-bound                   A repair is checked by a_repair_bound (value:
 repair-bound-missed            a_repair_bound fails (value: thread)
 repair-bound-first-of-two      A repair is checked by a_repair_bound_first
 repair-bound-first-missed      a_repair_bound_first fails
-pair-request-order             A cycle with both threads' mispredicts accepted
-                               is checked by a_pair_request_order (value: the
-                               thread whose request is taken, 2 for none)
+pair-request-order             A cycle with both threads' mispredicts
+                               accepted is checked by a_pair_request_order
+                               (value: the thread whose request is taken, 2
+                               for none)
 repair-latency-single          A repair of a single accepted mispredict with a
                                valid checkpoint reference, whose thread's first
                                request after the resolution hit, has its first
@@ -389,8 +390,8 @@ are listed in the known issues.
 ========================  =====  ========================================================
 Suite                     Build  Events
 ========================  =====  ========================================================
-repair                    smt2   1,428 repairs checked, 19 missed the bound (counted only),
-                                 267 pairs with the lookup port given to thread 0
+repair                    smt2   1,428 repairs checked, 19 missed the bound (counted
+                                 only), 267 pairs with the lookup port given to thread 0
 repair-bound              smt2   2,036 repairs checked, 42 missed the bound (fails)
 repair-pairs              smt2   100 pairs, the lookup port given to thread 0 in all,
                                  thread 1's bundle in R1 in cycle 5 in 94 of 97 and in
