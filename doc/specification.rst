@@ -460,6 +460,15 @@ bundle in repair cycle 1.
   bank 0 and bank 1,
 * load and store credits of the thread.
 
+A repairing thread in its two priority cycles is the exception. When its
+candidate from trace lines is not covered whole, it is cut to the longest
+prefix that is covered, and the uops after the cut stay in the queue for the
+next bundle. A prefix is a legal bundle under section 5.1, since a bundle can
+always end early. The cut is needed because the thread's wrong-path uops in
+the banks hold their entries until the squash of repair cycle 1, while the
+correct-path uops of the first bundle reach the banks only after that squash.
+A decode group is still taken whole.
+
 An AMO, LR or SC is counted against one load credit, one store credit and one
 bank-2 entry. The load credit is a conservative count, because dispatch takes
 only a store credit for such a uop (section 7.1).
@@ -472,9 +481,9 @@ the other thread, its in-flight uops in R1 to D included. Dispatch therefore
 never stalls on a resource, and one thread without resources never blocks the
 other. A cap counts the thread's own held rows or entries, and a bundle is
 selected only when that count plus the bundle stays at or below the cap. A cap
-write takes effect from the next cycle. Because only whole bundles are selected,
-a ROB cap below 3 rows is taken as 3 and a scheduler cap below 6 entries as 6.
-A thread's tail row is held until its last column is written, and a full
+write takes effect from the next cycle. Because bundles are otherwise selected
+whole, a ROB cap below 3 rows is taken as 3 and a scheduler cap below 6 entries
+as 6. A thread's tail row is held until its last column is written, and a full
 bundle beside a tail row with one free slot needs two more rows, so these
 floors let a drained thread always take its next bundle (Dschubba-SMT
 Interface Specification, section 4.2). The ROB is the one shared resource

@@ -5,22 +5,23 @@
 module dsc_tsel_chk
   import dsc_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                bundle_valid,
-    input logic                                bundle_trace,
-    input bundle_lane_t [BundleWidth-1:0]      bundle_lane,
-    input logic         [ NumThreads-1:0]      take,
-    input logic         [ NumThreads-1:0]      eligible,
-    input logic         [ NumThreads-1:0]      favored,
-    input logic         [ NumThreads-1:0]      rename_hold,
-    input logic         [ NumThreads-1:0]      thread_en,
-    input logic         [ NumThreads-1:0]      clear,
-    input logic         [ NumThreads-1:0]      fits,
-    input logic                                policy_rr,
-    input logic         [ NumThreads-1:0]      line_for,
-    input logic         [ NumThreads-1:0][1:0] lines_free,
-    input logic         [ NumThreads-1:0]      dec_ready
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            bundle_valid,
+    input logic                                            bundle_trace,
+    input bundle_lane_t [BundleWidth-1:0]                  bundle_lane,
+    input logic         [ NumThreads-1:0]                  take,
+    input logic         [ NumThreads-1:0]                  eligible,
+    input logic         [ NumThreads-1:0]                  favored,
+    input logic         [ NumThreads-1:0]                  rename_hold,
+    input logic         [ NumThreads-1:0]                  thread_en,
+    input logic         [ NumThreads-1:0]                  clear,
+    input logic         [ NumThreads-1:0]                  fits,
+    input logic         [ NumThreads-1:0][BundleWidth-1:0] lanes_fit,
+    input logic                                            policy_rr,
+    input logic         [ NumThreads-1:0]                  line_for,
+    input logic         [ NumThreads-1:0][            1:0] lines_free,
+    input logic         [ NumThreads-1:0]                  dec_ready
 );
 
   default clocking cb @(posedge clk);
@@ -92,6 +93,11 @@ module dsc_tsel_chk
         take[t]
     ));
 
+    // Room for a bundle also covers each of its prefixes, which a repair's cut
+    // relies on
+    a_prefix_room :
+    assert property (((lanes_fit[t] >> 1) & ~lanes_fit[t]) == '0);
+
     // A line never arrives for a full queue
     a_line_room :
     assert property (line_for[t] && !clear[t] |-> lines_free[t] != 2'd0);
@@ -112,6 +118,7 @@ bind dsc_tsel dsc_tsel_chk u_dsc_tsel_chk (
     .thread_en   (ctrl_if.thread_en),
     .clear       (line_drop),
     .fits        (fits),
+    .lanes_fit   (lanes_fit),
     .policy_rr   (ctrl_if.policy_rr),
     .line_for    (line_for),
     .lines_free  (lines_free),

@@ -27,6 +27,9 @@ module dsc_tsel_queue
     input logic      [DecodeWidth-1:0] group_block_start,
     input logic      [DecodeWidth-1:0] group_block_end,
 
+    // Lanes whose prefix fits the room, closing the rest of a trace candidate
+    input logic [BundleWidth-1:0] lane_room,
+
     // Candidate bundle, taken when the thread is selected
     input  logic                           take,
     output logic                           cand_valid,
@@ -204,7 +207,7 @@ module dsc_tsel_queue
   // Storage
   // ===========================================================================
 
-  entry_t                    entry     [Entries];
+  entry_t                    entry       [Entries];
   entry_idx_t                head;
   logic       [EntryWidth:0] count;
   logic       [         4:0] used_head;
@@ -315,20 +318,19 @@ module dsc_tsel_queue
         lane_open[k]       = (k < DecodeWidth) && (5'(k) < first.count);
         lane_first_uses[k] = '0;
       end else if (5'(k) < window_left) begin
-        lane[k]            = trace_lane(first_line, first_next, position, first.parity,
-                                        first.fetch_id);
-        lane_open[k]       = 5'(k) < first_left;
+        lane[k] = trace_lane(first_line, first_next, position, first.parity, first.fetch_id);
+        lane_open[k] = 5'(k) < first_left;
         lane_first_uses[k] = first_line.slot[position].first_uses;
       end else begin
-        lane[k]            = trace_lane(second_line, second_next, behind[3:0], second.parity,
-                                        second.fetch_id);
-        lane_open[k]       = second_usable && (behind < second.count);
+        lane[k] = trace_lane(second_line, second_next, behind[3:0], second.parity, second.fetch_id);
+        lane_open[k] = second_usable && (behind < second.count);
         lane_first_uses[k] = second_line.slot[behind[3:0]].first_uses;
       end
     end
   end
 
-  // Trace lanes stop before the first-use live-ins would pass the limit
+  // Trace lanes stop before the first-use live-ins would pass the limit or
+  // the room would be overdrawn. A decode group is never cut.
   always_comb begin
     logic [4:0] live_ins;
     logic       stop;
@@ -336,7 +338,8 @@ module dsc_tsel_queue
     stop     = !first_valid;
     for (int k = 0; k < BundleWidth; k++) begin
       live_ins = live_ins + {3'b0, lane_first_uses[k]};
-      if (!lane_open[k] || (live_ins > 5'(BundleMaxLiveIns))) begin
+      if (!lane_open[k] || (live_ins > 5'(BundleMaxLiveIns)) || (first.trace && !lane_room[k]))
+      begin
         stop = 1'b1;
       end
       lane_in[k] = !stop;
