@@ -55,8 +55,9 @@ dsc_tfill        Capture, confirmation by retirement and trimming by flushes,
                  the trace boundary rule, slot and header encoding against a
                  reference encoder, the drop rules
 dsc_tsel         Bundles across one line boundary, the 12 live-in limit,
-                 policies, caps, resource reservation, repair priority, ROB
-                 rows of a bundle picked in its thread's partial-flush cycle
+                 policies, caps, resource reservation, repair priority, a
+                 repairing thread's bundle cut to the bank room, ROB rows of
+                 a bundle picked in its thread's partial-flush cycle
 dsc_rat          The rename block against a serial-rename model: decode
                  groups, trace bundles across a line boundary, flushes,
                  one-cycle repair, six uops a cycle

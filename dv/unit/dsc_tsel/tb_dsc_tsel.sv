@@ -127,6 +127,7 @@ module tb_dsc_tsel;
   int n_tail_cut;
   int n_ceiling;
   int n_dead_fit;
+  int n_prefix;
   int n_uops_thread[NumThreads];
 
   function automatic bundle_lane_t trace_lane(item_t it, int s);
@@ -310,7 +311,7 @@ module tb_dsc_tsel;
       bit [1:0] clear, drop, redirect, line_in, group_in, has, eligible, favored;
       item_t list[NumThreads][$];
       bundle_lane_t cand[NumThreads][BundleWidth];
-      int cand_n[NumThreads], from_first[NumThreads];
+      int cand_n[NumThreads], whole_n[NumThreads], from_first[NumThreads];
       need_t need[NumThreads];
       bit sel;
       int pick;
@@ -363,6 +364,7 @@ module tb_dsc_tsel;
           list[t].push_back(it);
         end
         cand_n[t] = 0;
+        whole_n[t] = 0;
         from_first[t] = 0;
         need[t] = '{default: 0};
         has[t] = list[t].size() > 0;
@@ -395,6 +397,17 @@ module tb_dsc_tsel;
             end
           end
           for (int k = 0; k < cand_n[t]; k++) add_need(need[t], cand[t][k]);
+
+          // In its priority cycles a repairing thread takes the longest prefix of
+          // its trace bundle that fits
+          whole_n[t] = cand_n[t];
+          if (m_window[t] != 0 && list[t][0].trace) begin
+            while (cand_n[t] > 0 && !fits(t, need[t])) begin
+              cand_n[t]--;
+              need[t] = '{default: 0};
+              for (int k = 0; k < cand_n[t]; k++) add_need(need[t], cand[t][k]);
+            end
+          end
         end
         eligible[t] = ctrl_if.thread_en[t] && has[t] && cand_n[t] > 0 && fits(t, need[t]) &&
                       !rename_hold[t] && !drop[t];
@@ -427,6 +440,7 @@ module tb_dsc_tsel;
       if (sel) begin
         automatic int t = pick;
         if (favored[t]) n_prio++;
+        if (cand_n[t] < whole_n[t]) n_prefix++;
         m_flight[0].thread = t;
         m_flight[0].need = need[t];
         m_last = t;
@@ -443,7 +457,7 @@ module tb_dsc_tsel;
         if (!m_btrace) n_decode++;
         if (mq[t].size() == 0) n_bypass++;
         if (m_btrace && cand_n[t] > from_first[t]) n_cross++;
-        if (m_btrace && cand_n[t] < BundleWidth) begin
+        if (m_btrace && cand_n[t] < BundleWidth && cand_n[t] == whole_n[t]) begin
           automatic int held;
           held = list[t][0].count - list[t][0].used;
           if (list[t].size() > 1 && list[t][1].trace) held += list[t][1].count;
@@ -905,6 +919,21 @@ module tb_dsc_tsel;
     end_case();
   endtask
 
+  // A repairing thread short of bank room for its whole trace bundle takes
+  // the part that fits and leaves the rest in its queue
+  task automatic case_repair_prefix();
+    int prefixes;
+    full_lines(2'b01);
+    resolve_rate = 30;
+    set_avail(1);
+    avail_if.bank_free[0][0] = 5'd3;
+    avail_if.bank_free[1][0] = 5'd3;
+    prefixes = n_prefix;
+    run(3000);
+    if (n_prefix == prefixes) fail("no repair bundle cut to the room");
+    end_case();
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -937,6 +966,7 @@ module tb_dsc_tsel;
     case_full_cap();
     case_flush_tail();
     case_repair_dead_bundles();
+    case_repair_prefix();
 
     // Random mixes
     for (int phase = 0; phase < 8; phase++) begin
@@ -991,9 +1021,9 @@ module tb_dsc_tsel;
     resolve_rate = 0;
     drain();
 
-    $display("tb_dsc_tsel: %0d bundles, %0d uops (%0d/%0d), %0d across lines, %0d live-in stops, %0d priority, %0d bypass, %0d decode, %0d closed tails, %0d at the ROB ceiling, %0d repairs past dead bundles",
+    $display("tb_dsc_tsel: %0d bundles, %0d uops (%0d/%0d), %0d across lines, %0d live-in stops, %0d priority, %0d bypass, %0d decode, %0d closed tails, %0d at the ROB ceiling, %0d repairs past dead bundles, %0d repair prefixes",
              n_bundles, n_uops, n_uops_thread[0], n_uops_thread[1], n_cross, n_livein_stop, n_prio,
-             n_bypass, n_decode, n_tail_cut, n_ceiling, n_dead_fit);
+             n_bypass, n_decode, n_tail_cut, n_ceiling, n_dead_fit, n_prefix);
     if (errors == 0) begin
       $display("PASS tb_dsc_tsel");
       $finish;
