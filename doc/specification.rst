@@ -682,10 +682,12 @@ cycle 0 are discarded.
 
 A bundle that a redirected thread has in D in cycle 0 is dispatched and takes
 bank entries until the squash of cycle 1 frees them. When the thread's bank
-room is then short, thread select waits a cycle and the first correct-path
-bundle enters R1 in cycle 3. This misses the repair target of section 12, and
-the miss is listed in the known issues of the Dschubba-SMT Verification Plan,
-section 7, with its figure.
+room is then short of its whole first bundle, thread select cuts the bundle to
+the prefix that fits (section 5.2), so the first correct-path bundle still
+enters R1 in cycle 2. Only when not even its first uop fits does thread select
+wait a cycle, and the bundle then enters R1 in cycle 3. This misses the repair
+target of section 12, and the miss is listed in the known issues of the
+Dschubba-SMT Verification Plan, section 7, with its figure.
 
 When both threads resolve mispredicts in the same cycle, both are repaired in
 cycle 1, because maps and heads are kept per thread. The lookup port and R1

@@ -919,15 +919,16 @@ module tb_dsc_tsel;
     end_case();
   endtask
 
-  // A repairing thread short of bank room for its whole trace bundle takes
-  // the part that fits and leaves the rest in its queue
+  // A repairing thread short of room for its whole trace bundle takes the
+  // part that fits and leaves the rest in its queue. One free ROB row holds
+  // four of the six uops.
   task automatic case_repair_prefix();
     int prefixes;
     full_lines(2'b01);
     resolve_rate = 30;
     set_avail(1);
-    avail_if.bank_free[0][0] = 5'd3;
-    avail_if.bank_free[1][0] = 5'd3;
+    avail_if.rows_free = 6'd1;
+    avail_if.tail_slots[0] = 3'd0;
     prefixes = n_prefix;
     run(3000);
     if (n_prefix == prefixes) fail("no repair bundle cut to the room");
