@@ -391,16 +391,19 @@ are listed in the known issues.
 ========================  =====  ========================================================
 Suite                     Build  Events
 ========================  =====  ========================================================
-repair                    smt2   1,428 repairs checked, 19 missed the bound (counted
-                                 only), 267 pairs with the lookup port given to thread 0
-repair-bound              smt2   2,036 repairs checked, 42 missed the bound (fails)
-repair-pairs              smt2   100 pairs, the lookup port given to thread 0 in all,
-                                 thread 1's bundle in R1 in cycle 5 in 94 of 97 and in
-                                 cycle 4 in 3, 95 first threads checked, none missed
-qsort-sha                 smt2   836 repairs checked, 43 missed the bound (counted only)
+repair                    smt2   1,410 repairs checked, 3 missed the bound (counted
+                                 only), 257 pairs with the lookup port given to thread 0
+repair-bound              smt2   2,036 repairs checked, 4 missed the bound (fails)
+repair-pairs              smt2   106 pairs, the lookup port given to thread 0 in all,
+                                 thread 1's bundle in R1 in cycle 5 in 102 of 103 and in
+                                 cycle 4 in 1, 105 first threads checked, none missed
+qsort-sha                 smt2   798 repairs checked, 42 missed the bound (counted only)
+recovery-walk             smt2   3,686 repairs checked, 544 missed the bound (counted
+                                 only), 38 pairs with the lookup port given to thread 0
 corner-simultaneous-walk  smt2   15,516 repairs checked, 2,860 missed the bound, 71 of
                                  442 first threads of a pair missed (counted only), 611
-                                 pairs with the lookup port given to thread 0
+                                 pairs with the lookup port given to thread 0, measured
+                                 before repair bundles were cut to their room
 alu-chain                 smt2   43,428 back-to-back ALU pairs
 alu-chain                 lite   41,504 back-to-back ALU pairs
 cancel-squash             smt2   Passes with the registered resolution; before it, 185
