@@ -114,7 +114,7 @@ The following results were measured, each by the make target named.
 | Comparators enabled, scheduler half full (64 of 96)    | 14.5% smt2 (target under 40%)            | `make top-comparators`             |
 | Repair latency, single trace-exit repairs with a checkpoint | 2 cycles in all 248 sampled (target 2); 4 of 2,036 checked at the ports miss it | `make top-repair`, `make top-repair-bound` |
 | Other thread's rename rate during repairs              | 143.2% of its rate outside them (target 90%) | `make top-repair`              |
-| Walk rate with the checkpoints exhausted               | 5.76 ROB entries and 5.65 uops a cycle over 19 walks, each in 2 + ceil(n/6) cycles (specified 6) | `make top-recovery-walk` |
+| Walk rate with the checkpoints exhausted               | 5.82 ROB entries and 5.70 uops a cycle over 22 walks, each in 2 + ceil(n/6) cycles (specified 6) | `make top-recovery-walk` |
 | Thread 1's issue rate with thread 0 demoted, and without the throttle | 2.73 and 2.67 uops a cycle | `make top-replay-throttle`      |
 | Line and branch coverage of the shipped RTL, both builds' instrumented runs of a CI rehearsal without three unit testbenches | 100.0% of lines and 99.1% of branches, every unit at 96.7% or more, every cover point reached (target 90%) | `make coverage` |
 | Replay models, pipeline and messages                   | 617,522 and 1,830,839 states, no error   | `make model`                       |
