@@ -21,13 +21,13 @@ module dsc_tsel
     // Rename of the thread waits for repair or walk
     input logic [NumThreads-1:0] rename_hold,
 
-    dsc_line_if.tsel     line_if,
-    dsc_bundle_if.tsel   bundle_if,
-    dsc_flush_if.unit    flush_if,
-    dsc_resolve_if.early resolve_if,
-    dsc_avail_if.tsel    avail_if,
-    dsc_ctrl_if.unit     ctrl_if,
-    dsc_event_if.tsel    event_if
+    dsc_line_if.tsel      line_if,
+    dsc_bundle_if.tsel    bundle_if,
+    dsc_flush_if.unit     flush_if,
+    dsc_resolve_if.early  resolve_if,
+    dsc_avail_if.tsel     avail_if,
+    dsc_ctrl_if.unit      ctrl_if,
+    dsc_event_if.tsel     event_if
 );
 
   // ===========================================================================
@@ -59,7 +59,7 @@ module dsc_tsel
         && ((dec_valid & dec_block_end) != '0);
   end
 
-  assign dec_take = (dec_valid != '0) && dec_ready[dec_thread];
+  assign dec_take   = (dec_valid != '0) && dec_ready[dec_thread];
 
   // ===========================================================================
   // Queues
@@ -115,27 +115,27 @@ module dsc_tsel
   // Resources
   // ===========================================================================
 
-  logic                                      select_valid;
-  thread_t                                   pick;
+  logic                          select_valid;
+  thread_t                       pick;
   logic    [NumThreads-1:0]                  fits;
   logic    [NumThreads-1:0][BundleWidth-1:0] lanes_fit;
   logic    [NumThreads-1:0][            7:0] occupancy;
 
   dsc_tsel_reserve u_reserve (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cand_need     (cand_need),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cand_need    (cand_need),
       .cand_lane_need(cand_lane_need),
-      .cand_lanes    (cand_lanes),
-      .select_valid  (select_valid),
-      .select_thread (pick),
-      .tail_drop     (flush_if.valid),
-      .squash        (flush_if.valid | rename_hold | redirect),
-      .avail_if      (avail_if),
-      .ctrl_if       (ctrl_if),
-      .fits          (fits),
-      .lanes_fit     (lanes_fit),
-      .occupancy     (occupancy)
+      .cand_lanes   (cand_lanes),
+      .select_valid (select_valid),
+      .select_thread(pick),
+      .tail_drop    (flush_if.valid),
+      .squash       (flush_if.valid | rename_hold | redirect),
+      .avail_if     (avail_if),
+      .ctrl_if      (ctrl_if),
+      .fits         (fits),
+      .lanes_fit    (lanes_fit),
+      .occupancy    (occupancy)
   );
 
   // ===========================================================================
@@ -202,21 +202,21 @@ module dsc_tsel
   // Bundle register (R1)
   // ===========================================================================
 
-  logic                                            bundle_valid;
-  logic                                            bundle_valid_q;
-  thread_t                                         bundle_thread;
-  logic         [ NumThreads-1:0]                  held_trace;
-  ctx_t         [ NumThreads-1:0]                  held_ctx;
-  bundle_lane_t [ NumThreads-1:0][BundleWidth-1:0] held_lane;
-  logic         [ NumThreads-1:0][            2:0] held_count;
-  logic         [ NumThreads-1:0][            2:0] held_int_dsts;
-  logic         [ NumThreads-1:0][            2:0] held_fp_dsts;
-  logic                                            bundle_trace;
-  ctx_t                                            bundle_ctx;
-  bundle_lane_t [BundleWidth-1:0]                  bundle_lane;
-  logic         [            2:0]                  bundle_count;
-  logic         [            2:0]                  bundle_int_dsts;
-  logic         [            2:0]                  bundle_fp_dsts;
+  logic                                           bundle_valid;
+  logic                                           bundle_valid_q;
+  thread_t                                        bundle_thread;
+  logic         [NumThreads-1:0]                  held_trace;
+  ctx_t         [NumThreads-1:0]                  held_ctx;
+  bundle_lane_t [NumThreads-1:0][BundleWidth-1:0] held_lane;
+  logic         [NumThreads-1:0][            2:0] held_count;
+  logic         [NumThreads-1:0][            2:0] held_int_dsts;
+  logic         [NumThreads-1:0][            2:0] held_fp_dsts;
+  logic                                           bundle_trace;
+  ctx_t                                           bundle_ctx;
+  bundle_lane_t [     BundleWidth-1:0]            bundle_lane;
+  logic         [                 2:0]            bundle_count;
+  logic         [                 2:0]            bundle_int_dsts;
+  logic         [                 2:0]            bundle_fp_dsts;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -268,12 +268,12 @@ module dsc_tsel
     assign held_fp_dsts[t]  = fp_dsts;
   end
 
-  assign bundle_trace       = held_trace[bundle_thread];
-  assign bundle_ctx         = held_ctx[bundle_thread];
-  assign bundle_lane        = held_lane[bundle_thread];
-  assign bundle_count       = held_count[bundle_thread];
-  assign bundle_int_dsts    = held_int_dsts[bundle_thread];
-  assign bundle_fp_dsts     = held_fp_dsts[bundle_thread];
+  assign bundle_trace    = held_trace[bundle_thread];
+  assign bundle_ctx      = held_ctx[bundle_thread];
+  assign bundle_lane     = held_lane[bundle_thread];
+  assign bundle_count    = held_count[bundle_thread];
+  assign bundle_int_dsts = held_int_dsts[bundle_thread];
+  assign bundle_fp_dsts  = held_fp_dsts[bundle_thread];
 
   assign bundle_if.valid    = bundle_valid;
   assign bundle_if.thread   = bundle_thread;

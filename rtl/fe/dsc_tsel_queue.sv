@@ -207,7 +207,7 @@ module dsc_tsel_queue
   // Storage
   // ===========================================================================
 
-  entry_t                    entry       [Entries];
+  entry_t                    entry     [Entries];
   entry_idx_t                head;
   logic       [EntryWidth:0] count;
   logic       [         4:0] used_head;
@@ -318,12 +318,14 @@ module dsc_tsel_queue
         lane_open[k]       = (k < DecodeWidth) && (5'(k) < first.count);
         lane_first_uses[k] = '0;
       end else if (5'(k) < window_left) begin
-        lane[k] = trace_lane(first_line, first_next, position, first.parity, first.fetch_id);
-        lane_open[k] = 5'(k) < first_left;
+        lane[k]            = trace_lane(first_line, first_next, position, first.parity,
+                                        first.fetch_id);
+        lane_open[k]       = 5'(k) < first_left;
         lane_first_uses[k] = first_line.slot[position].first_uses;
       end else begin
-        lane[k] = trace_lane(second_line, second_next, behind[3:0], second.parity, second.fetch_id);
-        lane_open[k] = second_usable && (behind < second.count);
+        lane[k]            = trace_lane(second_line, second_next, behind[3:0], second.parity,
+                                        second.fetch_id);
+        lane_open[k]       = second_usable && (behind < second.count);
         lane_first_uses[k] = second_line.slot[behind[3:0]].first_uses;
       end
     end
@@ -338,8 +340,8 @@ module dsc_tsel_queue
     stop     = !first_valid;
     for (int k = 0; k < BundleWidth; k++) begin
       live_ins = live_ins + {3'b0, lane_first_uses[k]};
-      if (!lane_open[k] || (live_ins > 5'(BundleMaxLiveIns)) || (first.trace && !lane_room[k]))
-      begin
+      if (!lane_open[k] || (live_ins > 5'(BundleMaxLiveIns))
+          || (first.trace && !lane_room[k])) begin
         stop = 1'b1;
       end
       lane_in[k] = !stop;

@@ -57,14 +57,14 @@ module dsc_tsel_reserve
   // Bundles in flight
   // ===========================================================================
 
-  logic         [InFlightStages-1:0] stage_valid;
-  flight_t                           stage          [1:InFlightStages-1];
+  logic    [InFlightStages-1:0] stage_valid;
+  flight_t                      stage       [1:InFlightStages-1];
 
   // Both candidates' needs are registered and R1 keeps the thread, so the
   // select reaches no wide mux here
-  bundle_need_t [    NumThreads-1:0] entered;
-  thread_t                           entered_thread;
-  flight_t                           front_record;
+  bundle_need_t [NumThreads-1:0] entered;
+  thread_t                       entered_thread;
+  flight_t                       front_record;
 
   always_ff @(posedge clk) begin
     entered        <= cand_need;
@@ -172,16 +172,16 @@ module dsc_tsel_reserve
 
     assign front = (stage_valid[0] && (front_record.thread == thread_t'(t))) ? front_record.need : '0;
 
-    assign fly_uops[t] = held_uops[t] + amount_t'(front.uops);
-    assign fly_int[t] = amount_t'(front.int_dsts);
-    assign fly_fp[t] = amount_t'(front.fp_dsts);
-    assign fly_muldiv[t] = held_muldiv[t] + amount_t'(front.muldiv);
+    assign fly_uops[t]    = held_uops[t] + amount_t'(front.uops);
+    assign fly_int[t]     = amount_t'(front.int_dsts);
+    assign fly_fp[t]      = amount_t'(front.fp_dsts);
+    assign fly_muldiv[t]  = held_muldiv[t] + amount_t'(front.muldiv);
     assign fly_control[t] = held_control[t] + amount_t'(front.control);
-    assign fly_alu[t] = held_alu[t] + amount_t'(front.alu);
-    assign fly_memory[t] = held_memory[t] + amount_t'(front.memory);
-    assign fly_fpu[t] = held_fpu[t] + amount_t'(front.fpu);
-    assign fly_loads[t] = held_loads[t] + amount_t'(front.loads);
-    assign fly_stores[t] = held_stores[t] + amount_t'(front.stores);
+    assign fly_alu[t]     = held_alu[t] + amount_t'(front.alu);
+    assign fly_memory[t]  = held_memory[t] + amount_t'(front.memory);
+    assign fly_fpu[t]     = held_fpu[t] + amount_t'(front.fpu);
+    assign fly_loads[t]   = held_loads[t] + amount_t'(front.loads);
+    assign fly_stores[t]  = held_stores[t] + amount_t'(front.stores);
   end
 
   // ===========================================================================
@@ -246,8 +246,8 @@ module dsc_tsel_reserve
     // Per need: int, fp, bank 0, bank 1, pair, memory, fpu, loads, stores
     localparam int Needs = 9;
 
-    budget_t [      Needs-1:0]            budget;
-    therm_t  [      Needs-1:0]            below;
+    budget_t [Needs-1:0]                  budget;
+    therm_t  [Needs-1:0]                  below;
     logic    [BundleWidth-1:0][Needs-1:0] flag;
     therm_t  [BundleWidth-1:0][Needs-1:0] count;
 
@@ -277,15 +277,8 @@ module dsc_tsel_reserve
     assign stores_left = remaining(amount_t'(avail_if.store_credits[t]), fly_stores[t]);
 
     assign budget = {
-      stores_left,
-      loads_left,
-      fpu_left,
-      memory_left,
-      pair_left,
-      bank1_left,
-      bank0_left,
-      fp_left,
-      int_left
+      stores_left, loads_left, fpu_left, memory_left, pair_left, bank1_left, bank0_left, fp_left,
+          int_left
     };
 
     for (genvar n = 0; n < Needs; n++) begin : g_below
