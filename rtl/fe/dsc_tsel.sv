@@ -75,6 +75,7 @@ module dsc_tsel
   logic         [NumThreads-1:0]                  take;
   logic         [NumThreads-1:0][BundleWidth-1:0] cand_lanes;
   logic         [NumThreads-1:0]                  cand_any;
+  logic         [NumThreads-1:0][BundleWidth-1:0] lane_room;
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_queue
     dsc_tsel_queue u_queue (
@@ -92,6 +93,7 @@ module dsc_tsel
         .group_fetch_id   (dec_fetch_id),
         .group_block_start(dec_block_start),
         .group_block_end  (dec_block_end),
+        .lane_room        (lane_room[t]),
         .take             (take[t]),
         .cand_valid       (cand_valid[t]),
         .cand_trace       (cand_trace[t]),
@@ -115,8 +117,9 @@ module dsc_tsel
 
   logic                          select_valid;
   thread_t                       pick;
-  logic    [NumThreads-1:0]      fits;
-  logic    [NumThreads-1:0][7:0] occupancy;
+  logic    [NumThreads-1:0]                  fits;
+  logic    [NumThreads-1:0][BundleWidth-1:0] lanes_fit;
+  logic    [NumThreads-1:0][            7:0] occupancy;
 
   dsc_tsel_reserve u_reserve (
       .clk          (clk),
@@ -131,6 +134,7 @@ module dsc_tsel
       .avail_if     (avail_if),
       .ctrl_if      (ctrl_if),
       .fits         (fits),
+      .lanes_fit    (lanes_fit),
       .occupancy    (occupancy)
   );
 
@@ -142,6 +146,14 @@ module dsc_tsel
   logic    [NumThreads-1:0]      favored;
   logic    [NumThreads-1:0][1:0] priority_window;
   thread_t                       last_pick;
+
+  // A repairing thread takes the part of its trace candidate that fits in its
+  // two priority cycles. Its wrong-path uops hold bank entries until the squash
+  // of repair cycle 1, and waiting for room for the whole candidate would put
+  // its first bundle in R1 a cycle late.
+  for (genvar t = 0; t < NumThreads; t++) begin : g_room
+    assign lane_room[t] = (priority_window[t] != '0) ? lanes_fit[t] : '1;
+  end
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_eligible
     // The partial flush of a repair's cycle 1 finds the queue empty and squashes

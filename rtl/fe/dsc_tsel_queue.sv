@@ -27,6 +27,9 @@ module dsc_tsel_queue
     input logic      [DecodeWidth-1:0] group_block_start,
     input logic      [DecodeWidth-1:0] group_block_end,
 
+    // Lanes whose prefix fits the room, closing the rest of a trace candidate
+    input logic [BundleWidth-1:0] lane_room,
+
     // Candidate bundle, taken when the thread is selected
     input  logic                           take,
     output logic                           cand_valid,
@@ -328,7 +331,8 @@ module dsc_tsel_queue
     end
   end
 
-  // Trace lanes stop before the first-use live-ins would pass the limit
+  // Trace lanes stop before the first-use live-ins would pass the limit or
+  // the room would be overdrawn. A decode group is never cut.
   always_comb begin
     logic [4:0] live_ins;
     logic       stop;
@@ -336,7 +340,8 @@ module dsc_tsel_queue
     stop     = !first_valid;
     for (int k = 0; k < BundleWidth; k++) begin
       live_ins = live_ins + {3'b0, lane_first_uses[k]};
-      if (!lane_open[k] || (live_ins > 5'(BundleMaxLiveIns))) begin
+      if (!lane_open[k] || (live_ins > 5'(BundleMaxLiveIns))
+          || (first.trace && !lane_room[k])) begin
         stop = 1'b1;
       end
       lane_in[k] = !stop;

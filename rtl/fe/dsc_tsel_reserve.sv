@@ -26,8 +26,9 @@ module dsc_tsel_reserve
     dsc_avail_if.tsel avail_if,
     dsc_ctrl_if.unit  ctrl_if,
 
-    output logic [NumThreads-1:0]      fits,
-    output logic [NumThreads-1:0][7:0] occupancy
+    output logic [NumThreads-1:0]                  fits,
+    output logic [NumThreads-1:0][BundleWidth-1:0] lanes_fit,
+    output logic [NumThreads-1:0][            7:0] occupancy
 );
 
   // Bundles in R1, R2, R3 and D are not yet counted by the resource owners
@@ -355,6 +356,7 @@ module dsc_tsel_reserve
     // Needs grow with the lane count, so the bundle fits when every prefix
     // that it holds fits; this keeps the lane count off the select
     assign fits[t] = cand_lanes[t][0] && ((~cand_lanes[t] | fits_size) == '1);
+    assign lanes_fit[t] = fits_size;
     assign occupancy[t] = amount_t'(avail_if.sched_used[t]) + fly_uops[t];
   end
 
