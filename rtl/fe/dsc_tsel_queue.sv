@@ -348,6 +348,14 @@ module dsc_tsel_queue
     end
   end
 
+  // The lane needs feed the room check that closes lanes, so they are formed
+  // apart from the lanes taken
+  always_comb begin
+    for (int k = 0; k < BundleWidth; k++) begin
+      cand_lane_need[k] = lane_need(lane[k].uop.fu, lane[k].uop.dst);
+    end
+  end
+
   always_comb begin
     bundle_need_t sum;
     cand_count = '0;
@@ -356,7 +364,6 @@ module dsc_tsel_queue
     for (int k = 0; k < BundleWidth; k++) begin
       cand_lane[k]       = lane[k];
       cand_lane[k].valid = lane_in[k];
-      cand_lane_need[k]  = lane_need(lane[k].uop.fu, lane[k].uop.dst);
       sum                = need_add(sum, cand_lane_need[k]);
       if (lane_in[k]) begin
         cand_count = cand_count + 3'd1;
