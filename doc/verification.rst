@@ -1178,7 +1178,14 @@ the depth of a cover, and the CPU time of the run. Anything but a pass fails
 the target, including a time-out (``FORMAL_TIMEOUT``), an error or an undecided
 proof. The proofs are given in the following table.
 
-================  ======================================================  ====                  its restore and walk outputs follow its own traffic
+================  ======================================================  ===========
+Proof             Property                                                Engine
+================  ======================================================  ===========
+rename_isolation  A thread's speculative map, checkpoints and free-list   smtbmc
+                  share keep their values while the thread has no         yices
+                  bundle, resolution, flush or walk of its own (for the
+                  checkpoints, in that cycle and the two before), and
+                  its restore and walk outputs follow its own traffic
 rename_serial     At repair cycle 1 the restored map and heads equal the  smtbmc
                   checkpoint's map and heads with the line renamed one    bitwuzla
                   uop at a time up to the exit
@@ -1240,7 +1247,27 @@ failed assertion. The bugs of sched_bank and rob_reuse run in a bounded task
 of the same properties, because a failed induction step alone is no
 counterexample, and the bug of rename_isolation fails in its base case. The bugs are given in the following table.
 
-===================  ================  ============  ============================
+===================  ================  ============  ===================================
+Id                   Proof             Unit          Bug
+===================  ================  ============  ===================================
+free-release-thread  rename_isolation  dsc_free      A release of one thread is pushed
+                                                     onto the free lists of both
+ckpt-repair-heads    rename_serial     dsc_ckpt      The heads formed for an exit also
+                                                     count the slots after it in the
+                                                     same bundle
+free-flush-head      rename_partition  dsc_free      A full flush sets the allocation
+                                                     head to the commit head before this
+                                                     cycle's commits
+sched-issue-once     sched_bank        dsc_sched     A selected entry stays a candidate
+sched-reissue        sched_bank        dsc_sched     Younger entries count as ahead in
+                                                     select
+sched-free-once      sched_bank        dsc_sched     An empty entry counts as leaving
+rob-commit-order     rob               dsc_rob       A commit group runs on past an
+                                                     uncompleted uop
+rob-row-release      rob_reuse         dsc_rob       A row returns to the pool when its
+                                                     column 2 commits
+===================  ================  ============  ===================================
+
 10.4 Results
 ------------
 
@@ -1251,7 +1278,36 @@ made by ``make build/formal/<proof>.result``. The time is the CPU time of the
 run as ``prove.sh`` prints it. The planted bugs were run by
 ``make formal-planted``.
 
-================  ==============================  ===========  ========  ========
+================  ==============================  ===========  ========  ===============
+Proof             Size                            Bound        CPU (s)   Planted bug
+================  ==============================  ===========  ========  ===============
+rename_isolation  8 tags a class, 2 threads,      induction          34  caught
+                  3 registers, 2 checkpoints
+rename_serial     The same, traffic on thread 0   depth 8           105  caught
+rename_partition  The same, traffic on thread 0   depth 8            75  caught
+sched_bank        One bank of 4 entries, its 3    induction          77  3 caught
+                  ports, 4 poison bits
+rob               dsc_rob with 4 rows of 4        depth 6            25  caught
+                  entries, resolution and walk
+                  lanes idle
+rob_reuse         The same                        induction          42  caught
+================  ==============================  ===========  ========  ===============
+
+The six proofs took 357 s of CPU and 308 s of wall time in all, two at a
+time. ``make formal-planted`` then caught all eight planted bugs in 275 s of
+CPU and 226 s of wall time at the same load. Before the resolution lane was registered the rename proofs took up to
+1,423 s each at a load average of 40 to 80, so ``FORMAL_TIMEOUT`` is set to
+1,800 s. The time on 2 idle cores was not measured.
+
+Two runs are kept out of ``make formal`` and made only by their own targets.
+``make build/formal/rename_walk.result`` is a cover of the rename_partition
+wrapper at depth 11, which took 97 s of CPU. It reaches a walk's first map write in the map in cycle
+10 and in no cycle before (specification, section 11.1), which the depth of
+rename_partition does not reach (known issue rename_partition-walk). At depth 9
+rename_partition took 261 s of CPU, and at depth 10 its step 9 had not ended
+after 12 minutes. ``make build/formal/rob_induction.result`` is the ROB proof
+by induction of section 10.5, which does not finish (known issue formal-rob).
+
 10.5 Scheduler and ROB Proofs
 -----------------------------
 
