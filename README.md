@@ -120,8 +120,8 @@ The following results were measured, each by the make target named.
 | Replay models, pipeline and messages                   | 617,522 and 1,830,839 states, no error   | `make model`                       |
 | Whole engine, synthesis before layout at 2.5 ns        | smt2 1,268,229 cells, worst slack -279 ps, layout estimate -41 ps; lite -519 ps and -189 ps | `make synth`, `make synth VARIANT=lite` |
 | Synthesis of the units at 2.5 ns                       | `syn/timing.rst`                         | `make synth SYNTH_TOP=<unit>`      |
-| Layout of the units at both corners, 2.5 ns            | 7 of 11 units pass, routed with no fault and proved equal to their RTL (dsc_pm and dsc_free at full size); dsc_tc misses hold by 56.3 ps at BC, dsc_sched by 16.4 ps, dsc_tsel by 20.8 ps (full size, setup +285.4 ps at WC); dsc_tfill not run | `make pnr`, `make pnr-<unit>` |
+| Layout of the units at both corners, 2.5 ns            | 7 of 11 units pass, routed with no fault and proved equal to their RTL (dsc_pm and dsc_free at full size); dsc_tc misses hold by 56.3 ps at BC, dsc_sched by 16.4 ps, dsc_tsel by 20.8 ps and dsc_tfill by 41.1 ps (both at full size, setup +285.4 and +77.7 ps at WC) | `make pnr`, `make pnr-<unit>` |
 
 Timing at 2.5 ns is not yet closed before layout. The engine is laid out unit
 by unit, dsc_rob, dsc_ckpt, dsc_rat, dsc_disp, dsc_sched and dsc_replay at the
-reduced sizes of the proofs, and dsc_tfill not yet laid out (see `syn/timing.rst`, section 4).
+reduced sizes of the proofs (see `syn/timing.rst`, section 4).
