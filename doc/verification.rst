@@ -589,96 +589,42 @@ top-level run fails at 1,000,000 cycles.
 --------------
 
 ``.ci/run`` took 4,715 s on a clean clone with an empty home folder and 8
-cores before the changes of sections 8.2 to 8.4. After them it took 1,687 s
-on a clean clone of the same sources on the same kind of machine, with
-nothing else running, and passed. Its step times are given in the following
-table. The two test steps ran side by side, so together they took the time of
-the longer one.
+cores before the changes of sections 8.2 to 8.4, and 1,687 s after them,
+without coverage and proofs. With both test steps instrumented for coverage
+and the proofs beside them (section 8.5) it took 3,677 s and passed. The
+suites, the unit testbenches and the instrumented builds were then cut down
+again (sections 8.2, 8.3 and 8.6), and the testbenches, checkers and cover
+modules no longer carry line and branch counters, which the report does not
+count (``dv/coverage/uncounted.vlt``).
+
+A rehearsal of ``.ci/run`` on a clean clone of those sources with an empty home
+folder gave the step times in the following table. For its first 30 minutes
+a synthesis and model builds of other work shared the 8 cores (load average
+17 to 23). The test steps and the proofs run side by side in the background
+while lint and elab run in front, so the steps overlap. The run took 2,964 s
+in all, with 17,600 s of CPU time, and passed.
 
 ===========  ==========  ====================================================
 Step         Time (s)    Note
 ===========  ==========  ====================================================
-install              24  Packages and the simulator's venv
-lint-smt2            40
-elab-smt2            15
-lint-lite            40
-elab-lite            10
-test-smt2         1,407  Model built in 292 s; test-rename_tb (1,073 s) in
-                         the niced unit lane set the step's time
-test-lite           916  Side by side with test-smt2; model built in 193 s
-mutants             155
-coverage              -  Not in that run; the report alone took 3 s on the
-                         data of section 9.1
-formal                -  Not in that run
+install              28  Packages and the simulator's venv
+lint-smt2           116  In front, with the tests and proofs behind
+elab-smt2            26
+lint-lite            95
+elab-lite            37
+formal              465  Beside the tests, six proofs two at a time
+test-smt2         2,596  Instrumented model built in 859 s, 88 passed and
+                         2 known issues
+test-lite         2,465  Instrumented model built in 840 s, 42 passed
+coverage              2  Report on the data of both test steps
+mutants             339  After the tests; builds its copies without the
+                         instrumented objects of the test steps
 ===========  ==========  ====================================================
 
-The aim of ten minutes for lint, elab and test, and the aim of half an hour
-once coverage, formal and mutants join, are both missed. Lint, elab and test
-took 1,512 s in this run.
-
-The run with coverage instruments both test steps (section 8.5) and runs the
-proofs beside them, with lint and elab in front. One rehearsal of it on a clean
-clone with an empty home folder, on a machine that other jobs did not share,
-gave the figures in the following table. Its test steps had not ended after 40
-minutes, so the run was not timed to its end. In it ``test-rename_tb`` and
-``test-dsc_disp`` timed out after 1,800 s in the unit lane at nice 10. The
-lane now runs at the suites' priority and a test times out after 3,600 s, a
-setting that has not yet run through ``.ci/run``.
-
-===========  ==========  ====================================================
-Step         Time (s)    Note
-===========  ==========  ====================================================
-install              27
-lint-smt2            59  In front, with the tests and proofs behind
-elab-smt2            12
-lint-lite            54
-elab-lite            12
-formal              194  Beside the tests; the five proofs, two at a time
-test-smt2             -  Instrumented model built in 481 s
-test-lite             -  Instrumented model built in 422 s
-===========  ==========  ====================================================
-
-The time of ``.ci/run`` after the changes of sections 8.2 and 8.3 was
-estimated from CPU time, and ``.ci/run`` itself was not run. Lint, elab, the
-proofs and the tests of both builds share the 8 cores, so together they take
-at least their CPU time over 8 (the floor), and at least the longest model
-build and then the longest suite (the critical path). The parts are given in
-the following table. A suite's CPU time is its cycles at 750 cycles per CPU
-second, the rate of the rehearsal's instrumented suites. That rate was
-estimated from the rehearsal's wall times, giving each running test an equal
-share of the cores, and the same estimate gives the rehearsal's unit lane,
-harness tests and model builds. The model builds did not change for CI
-(section 8.3). Lint, elab and the proofs are taken from their wall times in
-the table above. The unit lane is taken at about 2,500 CPU seconds once its
-testbenches are cut down, a figure not measured here.
-
-====================  ========  ========  ============================================
-Part                  Before    After     Basis
-                      (CPU s)   (CPU s)
-====================  ========  ========  ============================================
-Suites, smt2 (61)        7,854     5,787  5.89 and 4.34 million cycles
-Suites, lite (42)        6,955     5,129  5.22 and 3.85 million cycles
-Model, smt2              1,370     1,370  Rehearsal estimate, unchanged
-Model, lite              1,161     1,161  Rehearsal estimate, unchanged
-Unit lane                5,784     2,500  Rehearsal estimate with two time-outs, taken
-Harness tests              347       347  Rehearsal estimate
-Lint and elab              274       274  Wall times, two checks at a time
-Proofs                     388       388  Wall time, two at a time
-Total                   24,134    16,956
-Floor (total / 8)        3,017     2,119
-====================  ========  ========  ============================================
-
-With install (27 s), the coverage report (about 5 s) and the mutants (155 s)
-run one after the other, the estimate is 2,306 s, and the aim of 1,800 s is
-still missed. The same estimate gives 3,204 s before the changes, where the
-last run of ``.ci/run`` took 3,677 s, so it is about 13% low, because cores
-stand idle at the end of the test steps. The critical path is the smt2 model
-build (481 s in the rehearsal) and then corner-simultaneous-walk (476,951
-cycles, about 640 CPU seconds), 1,121 s in all, below the floor. The aim needs
-about 4,100 CPU seconds less. The suites on ``qsort.elf`` and ``sha.elf``
-other than the customer's command line, corner-simultaneous-walk, caps and
-the two branchy suites were not shortened, and turning off line coverage in
-the checkers, which the report does not count, was not measured.
+The aim of half an hour is missed by 1,164 s, and the miss is listed in the
+known issues (ci-time). The two instrumented model builds take about 850 s
+each at the start, beside the unit lane and the proofs, and the suites of both
+builds then fill the cores for about 1,700 s.
 
 8.2 Top-Level Suites
 --------------------
@@ -1087,50 +1033,38 @@ folds to constants, so that none of their points is ever counted.
 9.1 Measured Figures
 --------------------
 
-The figures below were measured by ``make coverage`` on a partial run, made
-while other builds loaded the machine. It holds the smt2 build's data of seven
-unit testbenches (dsc_pm, dsc_ckpt, dsc_free, dsc_tsel, dsc_tc, dsc_replay and
-dsc_rob) and of fourteen suites (qsort-sha, replay-random-1, rvc-fp,
-trap-fencei, branchy, reset-rst, reset-preset, replay-throttle in both runs,
-replay-shadow, caps, corner-fencei-fill, corner-asid and replay-random-2). The
-first three suites ran on a model built before the cover modules were added,
-which has the same line and branch points. The lite build, the other unit
-testbenches and the other suites were not run with coverage, so the figures
-of record come from a full ``make test COVERAGE=1`` of both builds, as in CI.
-The following table gives the figures of this run.
+The figures below were measured by ``make coverage`` in the rehearsal of
+``.ci/run`` of section 8.1, on the data of every unit testbench and every suite
+of both builds' instrumented test steps. The following table gives them.
 
 ===========  ============  =====  ============  ========
 Unit         Lines         (%)    Branches      (%)
 ===========  ============  =====  ============  ========
-dsc_ckpt       171 of 171  100.0    107 of 107     100.0
-dsc_disp       200 of 200  100.0      99 of 99     100.0
+dsc_ckpt       203 of 203  100.0    124 of 124     100.0
+dsc_disp       242 of 242  100.0    109 of 109     100.0
 dsc_free         44 of 44  100.0      24 of 24     100.0
-dsc_pm         106 of 106  100.0      57 of 58      98.3
-dsc_rat        102 of 102  100.0      79 of 80      98.8
-dsc_replay       48 of 48  100.0      33 of 34      97.1
-dsc_rob        391 of 391  100.0    135 of 135     100.0
-dsc_sched      302 of 302  100.0      89 of 89     100.0
+dsc_pm         106 of 106  100.0      58 of 58     100.0
+dsc_rat        103 of 103  100.0      81 of 82      98.8
+dsc_rename         5 of 5  100.0        4 of 4     100.0
+dsc_replay       50 of 50  100.0      37 of 38      97.4
+dsc_rob        412 of 412  100.0    140 of 140     100.0
+dsc_sched      324 of 324  100.0    109 of 109     100.0
 dsc_tc           63 of 63  100.0      58 of 60      96.7
-dsc_tfill      160 of 165   97.0    102 of 108      94.4
-dsc_tsel       212 of 212  100.0      90 of 91      98.9
+dsc_tfill      162 of 162  100.0    107 of 110      97.3
+dsc_tsel       216 of 216  100.0      86 of 87      98.9
 lib                3 of 3  100.0        6 of 6     100.0
-total        1802 of 1807   99.7    879 of 891      98.7
+total        1933 of 1933  100.0    943 of 951      99.2
 ===========  ============  =====  ============  ========
 
-Every unit is above 90% in this run. The nearest to the line is dsc_tfill at
-94.4% of branches, whose misses are a trace path disabled while a block is
-being encoded, which no measured run presented, and the false arms of three
-conditions. dsc_tc follows at 96.7%. The misses of every
-unit are listed in ``build/coverage/report/misses.txt``.
+Every unit is above 90%, and the nearest to the line is dsc_tc at 96.7% of
+branches. Fifteen lines are excluded by nine rules of
+``dv/coverage/exclusions.txt``. Every cover point of section 5 was reached,
+the reset points in both builds. The misses of every unit are listed in
+``build/coverage/report/misses.txt``.
 
-Every cover point of section 5 was reached in this run except two groups.
-The lite build was not run, so the four reset points are not yet counted in
-it. The store port's late class (``cp_issue_st``) was added, with the atomics
-of ``trap.S`` that reach it, after the measured model was built. Those atomics
-pass against the reference simulator. Note that c_resolve_cancel, c_resolve_walk
-and the two cap points below occupancy are reached by unit testbenches alone
-(dsc_replay, dsc_ckpt and dsc_tsel), because the harness never presents these
-meetings at the ports.
+Note that c_resolve_cancel, c_resolve_walk and the two cap points below
+occupancy are reached by unit testbenches alone (dsc_replay, dsc_ckpt and
+dsc_tsel), because the harness never presents these meetings at the ports.
 
 
 =================
@@ -1272,41 +1206,45 @@ rob-row-release      rob_reuse         dsc_rob       A row returns to the pool w
 ------------
 
 The results are given in the following table. Each row was measured by
-``make formal``, which ran the proofs two at a time on a machine shared with
-other builds at a load average of 19 to 21 on 8 cores, and each proof alone is
+``make formal`` in the rehearsal of ``.ci/run`` of section 8.1, which ran the
+proofs two at a time beside the tests of both builds, and each proof alone is
 made by ``make build/formal/<proof>.result``. The time is the CPU time of the
 run as ``prove.sh`` prints it. The planted bugs were run by
-``make formal-planted``.
+``make formal-planted`` on the sources before the rename and ROB changes of
+the same round, and the bugs of rename_serial, rob and rob_reuse again after
+them by their own targets (``make build/formal/planted/<id>.result``).
 
 ================  ==============================  ===========  ========  ===============
 Proof             Size                            Bound        CPU (s)   Planted bug
 ================  ==============================  ===========  ========  ===============
-rename_isolation  8 tags a class, 2 threads,      induction          34  caught
+rename_isolation  8 tags a class, 2 threads,      induction          24  caught
                   3 registers, 2 checkpoints
-rename_serial     The same, traffic on thread 0   depth 8           105  caught
-rename_partition  The same, traffic on thread 0   depth 8            75  caught
-sched_bank        One bank of 4 entries, its 3    induction          77  3 caught
+rename_serial     The same, traffic on thread 0   depth 8            84  caught
+rename_partition  The same, traffic on thread 0   depth 8            84  caught
+sched_bank        One bank of 4 entries, its 3    induction         114  3 caught
                   ports, 4 poison bits
-rob               dsc_rob with 4 rows of 4        depth 6            25  caught
+rob               dsc_rob with 4 rows of 4        depth 6            27  caught
                   entries, resolution and walk
                   lanes idle
 rob_reuse         The same                        induction          42  caught
 ================  ==============================  ===========  ========  ===============
 
-The six proofs took 357 s of CPU and 308 s of wall time in all, two at a
-time. ``make formal-planted`` then caught all eight planted bugs in 275 s of
-CPU and 226 s of wall time at the same load. Before the resolution lane was registered the rename proofs took up to
-1,423 s each at a load average of 40 to 80, so ``FORMAL_TIMEOUT`` is set to
-1,800 s. The time on 2 idle cores was not measured.
+The six proofs took 375 s of CPU and 465 s of wall time in all, two at a time
+on a loaded machine. ``make formal-planted`` caught all eight planted bugs in
+275 s of CPU and 226 s of wall time. Before the resolution lane was
+registered the rename proofs took up to 1,423 s each at a load average of 40
+to 80, so ``FORMAL_TIMEOUT`` is set to 1,800 s. The time on 2 idle cores was
+not measured.
 
 Two runs are kept out of ``make formal`` and made only by their own targets.
 ``make build/formal/rename_walk.result`` is a cover of the rename_partition
-wrapper at depth 11, which took 97 s of CPU. It reaches a walk's first map write in the map in cycle
-10 and in no cycle before (specification, section 11.1), which the depth of
-rename_partition does not reach (known issue rename_partition-walk). At depth 9
-rename_partition took 261 s of CPU, and at depth 10 its step 9 had not ended
-after 12 minutes. ``make build/formal/rob_induction.result`` is the ROB proof
-by induction of section 10.5, which does not finish (known issue formal-rob).
+wrapper at depth 11, which took 97 s of CPU. It reaches a walk's first map
+write in the map in cycle 10 and in no cycle before (specification, section
+11.1), which the depth of rename_partition does not reach (known issue
+rename_partition-walk). At depth 9 rename_partition took 261 s of CPU, and at
+depth 10 its step 9 had not ended after 12 minutes. ``make
+build/formal/rob_induction.result`` is the ROB proof by induction of section
+10.5, which does not finish (known issue formal-rob).
 
 10.5 Scheduler and ROB Proofs
 -----------------------------
