@@ -77,9 +77,10 @@ module dsc_tc_chk
   a_one_port :
   assert property ((way_write != '0) |-> !accept);
 
-  // A claimed fill is written within a bounded time: the port closes for it
+  // A claimed fill is written within a bounded time: the port closes for it.
+  // A disabled trace path drops the fill instead.
   a_fill_bounded :
-  assert property (fill_bubble && (redirect == '0) |-> fill_ready && (treq_ready == '0));
+  assert property (fill_bubble && trace_en && (redirect == '0) |-> fill_ready && (treq_ready == '0));
   a_one_write :
   assert property ($onehot0(way_write));
   a_no_write_on_invalidate :
