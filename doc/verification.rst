@@ -508,6 +508,8 @@ c_reservation_masks           any     A candidate masked by its port's reservati
 c_fill_meets_lookup           any     A fill waiting for its line write while a lookup is
                                       taken
 c_fill_meets_invalidate       any     A waiting fill met by a fence.i invalidate
+c_repair_due_taken            any     A trace request taken in the cycle after its
+                                      thread's resolution, beside its partial flush
 c_resolve_both                any     Resolutions of both threads in one cycle
 c_resolve_trap                any     A resolution in the cycle of a trap of its thread
 c_resolve_walk                any     A mispredict during a walk of its thread

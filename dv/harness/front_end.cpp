@@ -235,6 +235,7 @@ void Neighborhood::redirect(ThreadState &t, const DynPtr &branch) {
     t.cursor_stopped = false;
   }
   t.redirected_now = true;
+  t.repair_request = true;
   form_block(t);
 }
 
@@ -243,6 +244,7 @@ void Neighborhood::restart_thread(ThreadState &t) {
   t.blocks.clear();
   t.orphans.clear();
   t.has_lookahead = false;
+  t.repair_request = false;
   t.cursor_correct = true;
   t.cursor_oracle = t.oracle_base;
   t.cursor_stopped = t.done || t.oracle_base > t.halt_index;
@@ -263,7 +265,9 @@ void Neighborhood::drive_front_end(PinsIn &in) {
   }
 
   // one lookup a cycle, the redirected thread first; of two redirected
-  // threads thread 0, the one whose request ready is high
+  // threads thread 0, the one whose request ready is high. A thread redirected
+  // earlier whose correct-path request is not yet taken comes next, because
+  // the engine keeps its priority in the cycle after the resolution.
   if (use_traces_) {
     auto formed = [this](unsigned k) {
       const ThreadState &t = threads_[k];
@@ -273,12 +277,15 @@ void Neighborhood::drive_front_end(PinsIn &in) {
     for (unsigned k = 0; k < NumThreads && chosen < 0; k++) {
       if (formed(k) && threads_[k].redirected_now) chosen = k;
     }
+    for (unsigned k = 0; k < NumThreads && chosen < 0; k++) {
+      if (formed(k) && threads_[k].repair_request) chosen = k;
+    }
     for (unsigned n = 0; n < NumThreads && chosen < 0; n++) {
       unsigned k = (lookup_turn_ + n) % NumThreads;
       if (formed(k)) chosen = k;
     }
     bool hold = chosen >= 0 && !threads_[chosen].redirected_now && !expect_taken_after_reset_ &&
-                options_.stall > 0.0 && bubble(random_);
+                options_.stall > 0.0 && bubble(random_) && !threads_[chosen].repair_request;
     if (chosen >= 0 && !hold) {
       const Block &b = threads_[chosen].blocks.front();
       in.treq_valid = true;
@@ -490,6 +497,7 @@ void Neighborhood::observe_front_end(const PinsIn &in, const PinsOut &out) {
       Block &b = t.blocks.front();
       b.state = BlockState::Requested;
       b.request_cycle = cycle_;
+      t.repair_request = false;
       t.lookups++;
       for (RepairSample &s : repair_samples_) {
         if (s.thread == t.thread && s.resolution == cycle_) s.request_taken = true;

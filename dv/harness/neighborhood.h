@@ -246,6 +246,7 @@ struct ThreadState {
   std::deque<Block> blocks;
   std::deque<Block> orphans;
   bool redirected_now = false;
+  bool repair_request = false;
   bool has_lookahead = false;
   PathInstr lookahead;
 

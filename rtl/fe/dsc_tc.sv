@@ -119,18 +119,38 @@ module dsc_tc
   // Of two mispredicting threads, thread 0 takes the port and thread 1 waits.
   // The tag clock enable is left out because it rises with treq_valid, and a
   // ready must never depend on its own valid.
+  logic [NumThreads-1:0] repair_due;
+  logic [NumThreads-1:0] urgent;
+
   for (genvar t = 0; t < NumThreads; t++) begin : g_ready
     logic normal;
     logic first;
+    logic due_first;
 
     assign redirect[t] = resolve_if.early_valid[t] && resolve_if.early_res[t].mispredict;
+    assign urgent[t] = redirect[t] || repair_due[t];
     assign normal = !outstanding[t] && !f2_miss_of[t]
         && (line_if.lines_free[t] > {1'b0, f2_line_of[t]});
     assign first = (t == 0) || !redirect[0];
+    assign due_first = (redirect == '0) && ((t == 0) || !repair_due[0]);
 
-    assign treq_ready[t] = rst_n && ctrl_if.trace_en
-        && !flush_if.valid[t] && !flush_if.invalidate
-        && ((redirect[t] && first) || (normal && !redirect[NumThreads-1-t] && !fill_bubble));
+    // A thread that resolved in the cycle before and whose request was not taken
+    // keeps its priority through its own partial flush. Its queue and lookups
+    // were dropped in its resolution cycle, so room and the block still hold.
+    assign treq_ready[t] = rst_n && ctrl_if.trace_en && !flush_if.invalidate
+        && ((!flush_if.valid[t] && redirect[t] && first)
+        || (!flush_if.all[t] && repair_due[t] && due_first && !fill_bubble)
+        || (!flush_if.valid[t] && normal && !urgent[NumThreads-1-t] && !fill_bubble));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      repair_due <= '0;
+    end else begin
+      for (int t = 0; t < NumThreads; t++) begin
+        repair_due[t] <= redirect[t] && !(accept && (treq_thread == thread_t'(t)));
+      end
+    end
   end
 
   assign accept = treq_valid && treq_ready[treq_thread];

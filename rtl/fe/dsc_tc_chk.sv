@@ -17,7 +17,9 @@ module dsc_tc_chk
     input logic                     fill_ready,
     input logic                     invalidate,
     input logic    [NumThreads-1:0] flush_valid,
+    input logic    [NumThreads-1:0] flush_all,
     input logic    [NumThreads-1:0] redirect,
+    input logic    [NumThreads-1:0] repair_due,
     input logic    [NumThreads-1:0] outstanding,
     input logic                     tresp_valid,
     input thread_t                  tresp_thread,
@@ -64,8 +66,12 @@ module dsc_tc_chk
   // Two redirects in one cycle leave the port to thread 0
   a_redirect_order :
   assert property ((redirect == '1) |-> !treq_ready[1]);
+  // A partial flush leaves the port open only to a thread that resolved in the
+  // cycle before without its request taken, and that thread has the port alone
   a_flush_not_ready :
-  assert property ((flush_valid & treq_ready) == '0);
+  assert property ((flush_valid & (flush_all | ~repair_due) & treq_ready) == '0);
+  a_repair_due_alone :
+  assert property ((redirect == '0) && (repair_due != '0) |-> $onehot0(treq_ready));
   a_invalidate_not_ready :
   assert property (invalidate |-> treq_ready == '0);
 
@@ -133,7 +139,9 @@ bind dsc_tc dsc_tc_chk u_dsc_tc_chk (
     .fill_ready(fill_if.ready),
     .invalidate(flush_if.invalidate),
     .flush_valid(flush_if.valid),
+    .flush_all(flush_if.all),
     .redirect(redirect),
+    .repair_due(repair_due),
     .outstanding(outstanding),
     .tresp_valid(tresp_valid),
     .tresp_thread(tresp_thread),

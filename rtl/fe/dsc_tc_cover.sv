@@ -9,7 +9,8 @@ module dsc_tc_cover (
     input logic claimed,
     input logic accept,
     input logic invalidate,
-    input logic fill_bubble
+    input logic fill_bubble,
+    input logic repair_due_taken
 );
 
   default clocking cb @(posedge clk);
@@ -24,14 +25,18 @@ module dsc_tc_cover (
   c_fill_bubble :
   cover property (fill_bubble);
 
+  c_repair_due_taken :
+  cover property (repair_due_taken);
+
 endmodule
 
 bind dsc_tc dsc_tc_cover u_tc_cover (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .fill_valid (fill_if.valid),
-    .claimed    (claimed),
-    .accept     (accept),
-    .invalidate (flush_if.invalidate),
-    .fill_bubble(fill_bubble)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .fill_valid      (fill_if.valid),
+    .claimed         (claimed),
+    .accept          (accept),
+    .invalidate      (flush_if.invalidate),
+    .fill_bubble     (fill_bubble),
+    .repair_due_taken(accept && repair_due[treq_thread])
 );

@@ -122,6 +122,7 @@ module tb_dsc_tc;
   int       m_f2_way;
   bit [2:0] m_plru[Sets];
   bit       m_out [NumThreads];
+  bit       m_due [NumThreads];
 
   // F2 as the model sees it
   bit        m_f2_valid;
@@ -135,6 +136,7 @@ module tb_dsc_tc;
 
   int n_lookups, n_hits, n_fills, n_fill_waits, n_invalidates, n_bubbles, n_multi;
   int n_pair_redirects;
+  int n_due_taken;
   int n_fill_drops;
   int n_resident;
   int n_meet_claim, n_meet_write;
@@ -205,6 +207,8 @@ module tb_dsc_tc;
       end
       m_out[0] = 0;
       m_out[1] = 0;
+      m_due[0] = 0;
+      m_due[1] = 0;
       m_f2_valid = 0;
       m_claimed = 0;
       m_looked = 0;
@@ -237,28 +241,33 @@ module tb_dsc_tc;
         if (line_if.fetch_id !== m_f2_fetch_id) fail("line fetch id");
       end
 
-      // Request ready; a fill that has waited four cycles closes the port once
+      // Request ready; a fill that has waited four cycles closes the port once.
+      // A redirect takes the port, thread 0 first, and a thread redirected in
+      // the cycle before without its request taken comes next, past a partial
+      // flush of its own.
       bubble = m_claimed && ctrl_if.fill_clock_en && m_fill_wait >= 4;
       for (int t = 0; t < NumThreads; t++)
         redirect[t] = resolve_if.early_valid[t] && resolve_if.early_res[t].mispredict;
       for (int t = 0; t < NumThreads; t++) begin
-        bit f2_line, f2_miss, normal;
+        bit f2_line, f2_miss, normal, due;
         f2_line = m_f2_valid && m_f2_hit && m_f2_thread == t;
         f2_miss = m_f2_valid && !m_f2_hit && m_f2_thread == t;
         normal = !m_out[t] && !f2_miss && (int'(line_if.lines_free[t]) > int'(f2_line));
-        exp_ready[t] = ctrl_if.trace_en && !flush_if.valid[t] &&
-                       !flush_if.invalidate && (redirect[t] || (normal && !redirect[1-t] && !bubble));
+        due = m_due[t] && redirect == '0 && (t == 0 || !m_due[0]);
+        exp_ready[t] = ctrl_if.trace_en && !flush_if.invalidate &&
+                       ((!flush_if.valid[t] && redirect[t] && (t == 0 || !redirect[0])) ||
+                        (!(flush_if.valid[t] && flush_if.all[t]) && due && !bubble) ||
+                        (!flush_if.valid[t] && normal && !redirect[1-t] && !m_due[1-t] && !bubble));
       end
 
-      // Of two redirects in one cycle, thread 0 has the port
-      if (redirect == '1) begin
-        exp_ready[1] = 1'b0;
-        if (!flush_if.valid[0] && !flush_if.invalidate && ctrl_if.trace_en) n_pair_redirects++;
-      end
+      if (redirect == '1 && !flush_if.valid[0] && !flush_if.invalidate && ctrl_if.trace_en)
+        n_pair_redirects++;
       if (treq_ready !== exp_ready)
         fail($sformatf("treq_ready %b want %b", treq_ready, exp_ready));
 
       accept = treq_valid && exp_ready[treq_thread];
+      if (accept && m_due[treq_thread]) n_due_taken++;
+      for (int t = 0; t < NumThreads; t++) m_due[t] = redirect[t] && !(accept && treq_thread == t);
       s_req = set_of(treq_pc);
       way = accept ? model_lookup(treq_thread, treq_pc, treq_ctx, treq_dirs) : -1;
       hit = way >= 0;
@@ -875,6 +884,41 @@ module tb_dsc_tc;
     redirect_lookup(2'b01, {2'd2, 2'd0}, 0, pc_pool[15], 2'b01, 1);
     end_blocks();
     redirect_lookup(2'b11, {2'd0, 2'd0}, 1, pc_pool[13], 2'b01, 0);
+    end_blocks();
+    due_lookup(1, pc_pool[13], 0);
+    due_lookup(1, pc_pool[12], 1);
+  endtask
+
+  // The cycle after a pair of redirects, the thread left without the port is
+  // taken beside the partial flush of both threads, unless a full flush of its
+  // own closes its port. Thread 0 is taken in the redirect cycle.
+  task automatic due_lookup(thread_t thread, pc_t pc, bit full);
+    resolve_if.early_valid = 2'b11;
+    resolve_if.early_res[0].mispredict = 1;
+    resolve_if.early_res[1].mispredict = 1;
+    treq_valid = 1;
+    treq_thread = 0;
+    treq_pc = pc;
+    @(posedge clk);
+    if (treq_ready != 2'b01) fail($sformatf("ready %b beside a pair of redirects", treq_ready));
+    @(negedge clk);
+    resolve_if.early_valid = '0;
+    resolve_if.early_res = '0;
+    treq_thread = thread;
+    flush_if.valid = 2'b11;
+    flush_if.all = full ? (2'b01 << thread) : 2'b00;
+    @(posedge clk);
+    if (treq_ready != (full ? 2'b00 : (2'b01 << thread)))
+      fail($sformatf("ready %b in the cycle after a pair of redirects", treq_ready));
+    @(negedge clk);
+    flush_if.valid = '0;
+    flush_if.all = '0;
+    treq_valid = 0;
+    @(posedge clk);
+    if (tresp_valid != !full || (!full && tresp_thread != thread))
+      fail($sformatf("request after a pair of redirects %s", full ? "taken" : "not answered"));
+    @(negedge clk);
+    end_blocks();
   endtask
 
   // ===========================================================================
@@ -987,11 +1031,11 @@ module tb_dsc_tc;
     for (int run = 0; run < 3; run++) random_traffic(20000, seed * 16 + run);
 
     if (n_hits == 0 || n_fills == 0 || n_invalidates == 0 || n_fill_waits == 0 || n_bubbles == 0 ||
-        n_multi == 0 || n_pair_redirects == 0)
-      fail($sformatf("random traffic left a case unvisited: hits %0d fills %0d invalidates %0d waits %0d redirect pairs %0d",
-                     n_hits, n_fills, n_invalidates, n_fill_waits, n_pair_redirects));
-    $display("tb_dsc_tc: %0d lookups, %0d hits (%0d among several ways), %0d fills, %0d fill waits, %0d port bubbles, %0d invalidates, %0d redirect pairs",
-             n_lookups, n_hits, n_multi, n_fills, n_fill_waits, n_bubbles, n_invalidates, n_pair_redirects);
+        n_multi == 0 || n_pair_redirects == 0 || n_due_taken == 0)
+      fail($sformatf("random traffic left a case unvisited: hits %0d fills %0d invalidates %0d waits %0d redirect pairs %0d late repair requests %0d",
+                     n_hits, n_fills, n_invalidates, n_fill_waits, n_pair_redirects, n_due_taken));
+    $display("tb_dsc_tc: %0d lookups, %0d hits (%0d among several ways), %0d fills, %0d fill waits, %0d port bubbles, %0d invalidates, %0d redirect pairs, %0d late repair requests",
+             n_lookups, n_hits, n_multi, n_fills, n_fill_waits, n_bubbles, n_invalidates, n_pair_redirects, n_due_taken);
     if (errors == 0) begin
       $display("PASS tb_dsc_tc");
       $finish;
