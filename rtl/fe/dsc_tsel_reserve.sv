@@ -195,6 +195,10 @@ module dsc_tsel_reserve
   // only small compares follow the window and the size it settles on.
   typedef logic signed [9:0] budget_t;
 
+  // A bank's room for a thread is BankEntries - own - max(other, BankShare), so
+  // a room of ShareRoom or more means the thread holds no more than its share
+  localparam int ShareRoom = BankEntries - 2 * BankShare;
+
   function automatic budget_t remaining(amount_t total, amount_t used);
     return budget_t'({2'b0, total}) - budget_t'({2'b0, used});
   endfunction
@@ -234,11 +238,7 @@ module dsc_tsel_reserve
     amount_t                   rows_other;
     budget_t                   int_left;
     budget_t                   fp_left;
-    budget_t                   bank0_left;
-    budget_t                   bank1_left;
     budget_t                   pair_left;
-    budget_t                   memory_left;
-    budget_t                   fpu_left;
     budget_t                   loads_left;
     budget_t                   stores_left;
     logic    [BundleWidth-1:0] fits_size;
@@ -246,44 +246,114 @@ module dsc_tsel_reserve
     // Per need: int, fp, bank 0, bank 1, pair, memory, fpu, loads, stores
     localparam int Needs = 9;
 
-    budget_t [Needs-1:0]                  budget;
-    therm_t  [Needs-1:0]                  below;
+    therm_t  [      Needs-1:0]            below;
+    logic    [      Needs-1:0]            overdrawn;
     logic    [BundleWidth-1:0][Needs-1:0] flag;
     therm_t  [BundleWidth-1:0][Needs-1:0] count;
+    amount_t [   NumBanks-1:0]            own_flight;
+    amount_t [   NumBanks-1:0]            other_flight;
+    therm_t  [   NumBanks-1:0]            bank_below;
+    // Only banks 2 and 3 read their flag
+    // verilator lint_off UNUSEDSIGNAL
+    logic    [   NumBanks-1:0]            bank_overdrawn;
+    // verilator lint_on UNUSEDSIGNAL
 
     assign rob_cap = amount_t'(ctrl_if.rob_cap[t]);
     assign sched_cap = amount_t'(ctrl_if.sched_cap[t]);
     assign rows_other = rows_for(fly_uops[Other], avail_if.tail_slots[Other]);
     assign int_left = remaining(amount_t'(avail_if.int_free[t]), fly_int[t]);
     assign fp_left = remaining(amount_t'(avail_if.fp_free[t]), fly_fp[t]);
-    assign bank0_left = remaining(
-        amount_t'(avail_if.bank_free[0][t]),
-        fly_muldiv[t] + fly_alu[t] + fly_muldiv[Other] + fly_alu[Other]
-    );
-    assign bank1_left = remaining(
-        amount_t'(avail_if.bank_free[1][t]),
-        fly_control[t] + fly_alu[t] + fly_control[Other] + fly_alu[Other]
-    );
     assign pair_left = remaining(
         amount_t'(avail_if.bank_free[0][t]) + amount_t'(avail_if.bank_free[1][t]),
         fly_muldiv[t] + fly_control[t] + fly_alu[t]
                             + fly_muldiv[Other] + fly_control[Other] + fly_alu[Other]
     );
-    assign memory_left = remaining(
-        amount_t'(avail_if.bank_free[2][t]), fly_memory[t] + fly_memory[Other]
-    );
-    assign fpu_left = remaining(amount_t'(avail_if.bank_free[3][t]), fly_fpu[t] + fly_fpu[Other]);
     assign loads_left = remaining(amount_t'(avail_if.load_credits[t]), fly_loads[t]);
     assign stores_left = remaining(amount_t'(avail_if.store_credits[t]), fly_stores[t]);
 
-    assign budget = {
-      stores_left, loads_left, fpu_left, memory_left, pair_left, bank1_left, bank0_left, fp_left,
-          int_left
+    // Bank room after both threads' bundles in flight. The other thread's
+    // bundles land first in the part of its share that it does not hold, which
+    // follows from the two rooms: the other room less ShareRoom while this
+    // thread is within its share, and the other room less this one otherwise.
+    // The room left is the smaller of the room past this thread's own bundles
+    // and the room past both threads' bundles with that part added back, where
+    // a negative part counts as none, and never below what this thread's own
+    // share keeps for it.
+    assign own_flight = {
+      fly_fpu[t], fly_memory[t], fly_control[t] + fly_alu[t], fly_muldiv[t] + fly_alu[t]
+    };
+    assign other_flight = {
+      fly_fpu[Other],
+      fly_memory[Other],
+      fly_control[Other] + fly_alu[Other],
+      fly_muldiv[Other] + fly_alu[Other]
     };
 
-    for (genvar n = 0; n < Needs; n++) begin : g_below
-      assign below[n] = below_budget(budget[n]);
+    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+      amount_t room;
+      amount_t other_room;
+      amount_t share_room;
+      amount_t flight;
+      budget_t own_left;
+      budget_t both_left;
+      budget_t share_left;
+      amount_t kept_cut;
+      budget_t kept_left;
+      therm_t  own_below;
+      therm_t  both_below;
+      therm_t  share_below;
+      therm_t  kept_below;
+
+      assign room = amount_t'(avail_if.bank_free[b][t]);
+      assign other_room = amount_t'(avail_if.bank_free[b][Other]);
+      assign share_room = (room >= amount_t'(ShareRoom)) ? room + other_room - amount_t'(ShareRoom)
+          : other_room;
+      assign flight = own_flight[b] + other_flight[b];
+      assign own_left = remaining(room, own_flight[b]);
+      assign both_left = remaining(room, flight);
+      assign share_left = remaining(share_room, flight);
+
+      // The part of this thread's own share that it does not hold stays its
+      // room whatever the other thread has in flight. It is the room less the
+      // smaller of the other room and ShareRoom, and none when that is
+      // negative, so it overdraws the bank only past this thread's own uops.
+      assign kept_cut = (other_room >= amount_t'(ShareRoom)) ? amount_t'(ShareRoom) : other_room;
+      assign kept_left = remaining(room, kept_cut + own_flight[b]);
+
+      assign own_below = below_budget(own_left);
+      assign both_below = below_budget(both_left);
+      assign share_below = below_budget(share_left);
+      assign kept_below = below_budget(kept_left);
+      assign bank_below[b] = own_below | (both_below & share_below & kept_below);
+      assign bank_overdrawn[b] = own_left[9]
+          || (both_left[9] && share_left[9] && kept_left[9] && (own_flight[b] != '0));
     end
+
+    assign below = {
+      below_budget(stores_left),
+      below_budget(loads_left),
+      bank_below[3],
+      bank_below[2],
+      below_budget(pair_left),
+      bank_below[1],
+      bank_below[0],
+      below_budget(fp_left),
+      below_budget(int_left)
+    };
+    // Banks 0 and 1 are overdrawn only by the count of every ALU uop in flight
+    // against both, and their sum checks the ALU uops, so a bundle without a
+    // uop fixed to one of them is not held back
+    assign overdrawn = {
+      stores_left[9],
+      loads_left[9],
+      bank_overdrawn[3],
+      bank_overdrawn[2],
+      pair_left[9],
+      1'b0,
+      1'b0,
+      fp_left[9],
+      int_left[9]
+    };
 
     for (genvar k = 0; k < BundleWidth; k++) begin : g_flag
       assign flag[k] = {
@@ -347,7 +417,7 @@ module dsc_tsel_reserve
           amount_t'(avail_if.sched_used[t]) + uops, sched_cap, amount_t'(SchedCapFloor), '1
       );
       for (genvar n = 0; n < Needs; n++) begin : g_room
-        assign room[n] = fits_therm(count[k][n], below[n], budget[n][9]);
+        assign room[n] = fits_therm(count[k][n], below[n], overdrawn[n]);
       end
 
       assign fits_size[k] = rob_ok && sched_ok && (room == '1);

@@ -127,6 +127,8 @@ module tb_dsc_tsel;
   int n_tail_cut;
   int n_ceiling;
   int n_dead_fit;
+  int n_share_fit;
+  int n_sum_fit;
   int n_prefix;
   int n_uops_thread[NumThreads];
 
@@ -216,10 +218,37 @@ module tb_dsc_tsel;
     return (cap > ceiling) ? ceiling : cap;
   endfunction
 
+  // Bank room by the entries each thread holds, the other thread's uops in
+  // flight counted with its own against its share, and never less than the
+  // part of the thread's own share that it does not hold. With share_apart set
+  // the other thread's uops in flight are counted past its share instead and
+  // the own share is not kept, which only the count of picks that need the
+  // share rules reads.
+  int m_bank_count[NumBanks][NumThreads];
+
+  function automatic bit bank_fits(int b, int t, int own, int other, bit share_apart);
+    int held = m_bank_count[b][1-t] + (share_apart ? 0 : other);
+    int limit = BankEntries - ((held > BankShare) ? held : BankShare);
+    int kept = (m_bank_count[b][t] > BankShare) ? m_bank_count[b][t] : BankShare;
+    if (!share_apart && limit < kept) limit = kept;
+    return m_bank_count[b][t] + own + (share_apart ? other : 0) <= limit;
+  endfunction
+
+  // The rooms that dispatch shows for the counts held
+  function automatic void show_bank_rooms();
+    for (int b = 0; b < NumBanks; b++) begin
+      for (int t = 0; t < NumThreads; t++) begin
+        int other = m_bank_count[b][1-t];
+        avail_if.bank_free[b][t] = 5'(BankEntries - m_bank_count[b][t] - ((other > BankShare) ? other : BankShare));
+      end
+    end
+  endfunction
+
   // The whole bundle must be covered, counting the live bundles in R1 to D
   // and, for tags, the bundle in R1. With with_dead set the squashed bundles
   // count as well, which only the repair case reads.
-  function automatic bit fits(int t, need_t n, bit with_dead = 0);
+  function automatic bit fits(int t, need_t n, bit with_dead = 0, bit share_apart = 0,
+                             bit every_bank = 0);
     int o = 1 - t;
     need_t own, other;
     int r1_int, r1_fp, rows_own, rows_other, rows_open, tail_own, f0, f1;
@@ -271,12 +300,18 @@ module tb_dsc_tsel;
         cap_floor(int'(ctrl_if.sched_cap[t]), BundleWidth)) return 0;
     f0 = int'(avail_if.bank_free[0][t]);
     f1 = int'(avail_if.bank_free[1][t]);
-    if (own.muldiv + n.muldiv + own.alu + other.muldiv + other.alu > f0) return 0;
-    if (own.control + n.control + own.alu + other.control + other.alu > f1) return 0;
+    // ALU uops in flight may land in either integer bank, and new ones are
+    // placed by the sum of the two
+    if ((n.muldiv != 0 || every_bank) &&
+        !bank_fits(0, t, own.muldiv + n.muldiv + own.alu, other.muldiv + other.alu, share_apart))
+      return 0;
+    if ((n.control != 0 || every_bank) &&
+        !bank_fits(1, t, own.control + n.control + own.alu, other.control + other.alu, share_apart))
+      return 0;
     if (own.muldiv + n.muldiv + own.control + n.control + own.alu + n.alu +
         other.muldiv + other.control + other.alu > f0 + f1) return 0;
-    if (own.memory + n.memory + other.memory > int'(avail_if.bank_free[2][t])) return 0;
-    if (own.fpu + n.fpu + other.fpu > int'(avail_if.bank_free[3][t])) return 0;
+    if (!bank_fits(2, t, own.memory + n.memory, other.memory, share_apart)) return 0;
+    if (!bank_fits(3, t, own.fpu + n.fpu, other.fpu, share_apart)) return 0;
     if (own.loads + n.loads > int'(avail_if.load_credits[t])) return 0;
     if (own.stores + n.stores > int'(avail_if.store_credits[t])) return 0;
     return 1;
@@ -428,6 +463,14 @@ module tb_dsc_tsel;
       if (sel && flush_if.valid[pick] && !flush_if.all[pick] && !fits(pick, need[pick], 1))
         n_dead_fit++;
 
+      // A pick that fits only because the other thread's uops in flight fill
+      // the part of its bank share that it does not hold
+      if (sel && !fits(pick, need[pick], 0, 1)) n_share_fit++;
+
+      // A pick with no uop fixed to an integer bank whose ALU uops in flight,
+      // counted against each integer bank, pass that bank's room
+      if (sel && !fits(pick, need[pick], 0, 0, 1)) n_sum_fit++;
+
       // Step: a flush or the rename hold squashes the thread's bundles in R1 to R3
       for (int s = 0; s < 3; s++) begin
         if (m_flight[s].valid && (flush_if.valid[m_flight[s].thread] || rename_hold[m_flight[s].thread]))
@@ -578,11 +621,15 @@ module tb_dsc_tsel;
       avail_if.load_credits[t] = plenty ? 5'd24 : 5'($urandom_range(0, 8));
       avail_if.store_credits[t] = plenty ? 5'd16 : 5'($urandom_range(0, 6));
       for (int b = 0; b < NumBanks; b++)
-        avail_if.bank_free[b][t] = plenty ? 5'd18 : 5'($urandom_range(0, 18));
+        m_bank_count[b][t] = plenty ? 0 : $urandom_range(0, 18);
       ctrl_if.rob_cap[t] = plenty ? 6'd28 : 6'($urandom_range(0, 63));
       ctrl_if.sched_cap[t] = plenty ? 7'd48 : 7'($urandom_range(0, 60));
     end
     avail_if.rows_free = plenty ? 6'd56 : 6'($urandom_range(0, 20));
+    for (int b = 0; b < NumBanks; b++)
+      if (m_bank_count[b][0] + m_bank_count[b][1] > BankEntries)
+        m_bank_count[b][1] = BankEntries - m_bank_count[b][0];
+    show_bank_rooms();
   endtask
 
   task automatic idle_inputs();
@@ -911,8 +958,9 @@ module tb_dsc_tsel;
     full_lines(2'b01);
     resolve_rate = 30;
     set_avail(1);
-    avail_if.bank_free[0][0] = 5'd8;
-    avail_if.bank_free[1][0] = 5'd8;
+    m_bank_count[0][0] = 10;
+    m_bank_count[1][0] = 10;
+    show_bank_rooms();
     dead_fits = n_dead_fit;
     run(3000);
     if (n_dead_fit == dead_fits) fail("no repair pick that squashed bundles would have refused");
@@ -1022,9 +1070,11 @@ module tb_dsc_tsel;
     resolve_rate = 0;
     drain();
 
-    $display("tb_dsc_tsel: %0d bundles, %0d uops (%0d/%0d), %0d across lines, %0d live-in stops, %0d priority, %0d bypass, %0d decode, %0d closed tails, %0d at the ROB ceiling, %0d repairs past dead bundles, %0d repair prefixes",
+    if (n_share_fit == 0) fail("no pick that needed the bank share rules");
+    if (n_sum_fit == 0) fail("no pick past an integer bank overdrawn by ALU uops in flight");
+    $display("tb_dsc_tsel: %0d bundles, %0d uops (%0d/%0d), %0d across lines, %0d live-in stops, %0d priority, %0d bypass, %0d decode, %0d closed tails, %0d at the ROB ceiling, %0d repairs past dead bundles, %0d repair prefixes, %0d by the bank share rules, %0d past an overdrawn integer bank",
              n_bundles, n_uops, n_uops_thread[0], n_uops_thread[1], n_cross, n_livein_stop, n_prio,
-             n_bypass, n_decode, n_tail_cut, n_ceiling, n_dead_fit, n_prefix);
+             n_bypass, n_decode, n_tail_cut, n_ceiling, n_dead_fit, n_prefix, n_share_fit, n_sum_fit);
     if (errors == 0) begin
       $display("PASS tb_dsc_tsel");
       $finish;
