@@ -222,6 +222,16 @@ module dsc_tsel_reserve
     return below;
   endfunction
 
+  // The same thermometer of total less used, with the room input met by one
+  // compare against the sums from registers
+  function automatic therm_t below_sum(budget_t total, amount_t used);
+    therm_t below;
+    for (int j = 0; j < BundleWidth; j++) begin
+      below[j] = total < budget_t'({2'b0, used}) + budget_t'(j + 1);
+    end
+    return below;
+  endfunction
+
   function automatic logic fits_therm(therm_t count, therm_t below, logic overdrawn);
     return !overdrawn && ((count & below) == '0);
   endfunction
@@ -294,11 +304,7 @@ module dsc_tsel_reserve
       amount_t other_room;
       amount_t share_room;
       amount_t flight;
-      budget_t own_left;
-      budget_t both_left;
-      budget_t share_left;
-      amount_t kept_cut;
-      budget_t kept_left;
+      budget_t kept_room;
       therm_t  own_below;
       therm_t  both_below;
       therm_t  share_below;
@@ -309,24 +315,25 @@ module dsc_tsel_reserve
       assign share_room = (room >= amount_t'(ShareRoom)) ? room + other_room - amount_t'(ShareRoom)
           : other_room;
       assign flight = own_flight[b] + other_flight[b];
-      assign own_left = remaining(room, own_flight[b]);
-      assign both_left = remaining(room, flight);
-      assign share_left = remaining(share_room, flight);
 
       // The part of this thread's own share that it does not hold stays its
       // room whatever the other thread has in flight. It is the room less the
       // smaller of the other room and ShareRoom, and none when that is
       // negative, so it overdraws the bank only past this thread's own uops.
-      assign kept_cut = (other_room >= amount_t'(ShareRoom)) ? amount_t'(ShareRoom) : other_room;
-      assign kept_left = remaining(room, kept_cut + own_flight[b]);
+      assign kept_room = (other_room >= amount_t'(ShareRoom)) ? remaining(
+          room, amount_t'(ShareRoom)
+      ) : remaining(
+          room, other_room
+      );
 
-      assign own_below = below_budget(own_left);
-      assign both_below = below_budget(both_left);
-      assign share_below = below_budget(share_left);
-      assign kept_below = below_budget(kept_left);
+      assign own_below = below_sum(budget_t'({2'b0, room}), own_flight[b]);
+      assign both_below = below_sum(budget_t'({2'b0, room}), flight);
+      assign share_below = below_sum(budget_t'({2'b0, share_room}), flight);
+      assign kept_below = below_sum(kept_room, own_flight[b]);
       assign bank_below[b] = own_below | (both_below & share_below & kept_below);
-      assign bank_overdrawn[b] = own_left[9]
-          || (both_left[9] && share_left[9] && kept_left[9] && (own_flight[b] != '0));
+      assign bank_overdrawn[b] = (room < own_flight[b]) || ((room < flight)
+          && (share_room < flight) && (kept_room < budget_t'({2'b0, own_flight[b]}))
+          && (own_flight[b] != '0));
     end
 
     assign below = {
