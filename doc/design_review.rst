@@ -132,9 +132,14 @@ No.   Failing case                                  Severity  Fix or reason for 
       queue and is refused, or its line queues                lookup priority, drops its uop queue and its  checkpoint at 2 cycles. Top-level
       behind the wrong path and enters R1 in cycle            lookups in F1 and F2, and drops its bundles   repair-bound assertion in every smt2 suite,
       3. A squash in cycle 1 could also drop the              in R1 to D from the select counts. The line   and the repair and repair-bound suites,
-      line after its hit was reported.                        answering the cycle-0 request passes from F2  which count the checked repairs. Unit tests
-                                                              to the bundle register in cycle 1 and enters  dsc_tc redirect priority and dsc_tsel
-                                                              R1 in cycle 2.                                repairs past dead bundles.
+      line after its hit was reported. The first              answering the cycle-0 request passes from F2  which count the checked repairs; the
+      uop of that line could also find no bank                to the bundle register in cycle 1 and enters  repair-bound suite fails on a miss. Unit
+      room in cycle 1, because the other thread's             R1 in cycle 2. Thread select counts the       tests dsc_tc redirect priority and dsc_tsel
+      ALU uops in R1 to D were counted against                other thread's uops in flight against its     repairs past dead bundles, picks that need
+      each integer bank in full.                              unused bank share first, keeps the thread's   the bank share rules and picks past an
+                                                              own unused share as its room, and holds a     overdrawn integer bank, each counted.
+                                                              bundle on an integer bank only for a uop
+                                                              fixed to that bank.
 20    R3 steers a bundle by registered occupancy    High      R3 places each lane among the entries that    dsc_sched unit test, case near_full: bundles
       while the bundle in D writes the same free              are neither valid nor given to the bundle in  of both threads fill bank 3 back to back,
       entries, so the second bundle overwrites the            D, and counts the bundle in D in the bank     one of them held in D, with both events
@@ -147,9 +152,13 @@ No.   Failing case                                  Severity  Fix or reason for 
                                                               dropped by the execution cluster on the       with LSQ notices, and lsq-customer,
                                                               flush port.                                   replay-branch (smt2) and recovery-random-4,
                                                                                                             against Spike.
-22    Both threads resolving in one cycle put the   Medium    None. It needs a second lookup port and an    Top-level repair-pairs suite (smt2), which
-      second thread's bundle in R1 after cycle 2,             R1 split between threads. It is a missed      times the repair of each thread of a pair at
-      above the two-cycle repair target.                      target for that case, listed in the known     the ports, and the repair suite, which
-                                                              issues with its figure.                       reports repairs of both threads in one cycle
-                                                                                                            apart from single ones.
+22    Both threads resolving in one cycle put the   Medium    Thread 1 keeps its request priority in        Top-level repair-pairs suite (smt2), which
+      second thread's bundle in R1 after cycle 2,             cycle 1, through its own partial flush, so    times the repair of each thread of a pair at
+      above the two-cycle repair target. Its                  its line reaches the bundle register in       the ports, and the repair suite, which
+      request ready was low in cycle 0 and in its             cycle 2 and R1 in cycle 3, the earliest that  reports repairs of both threads in one cycle
+      flush cycle 1, and thread 0's next request              one lookup port and one R1 thread a cycle     apart from single ones. Unit test dsc_tc
+      took the port in cycle 2, so the bundle                 allow. Cycle 2 would need a second lookup     late repair request, with a full flush in
+      entered R1 in cycle 5.                                  port and an R1 split between threads, so      the cycle of the kept priority.
+                                                              cycle 3 stays a missed target for that case,
+                                                              listed in the known issues with its figure.
 ====  ============================================  ========  ============================================  ============================================

@@ -497,13 +497,27 @@ outstanding block and a miss of thread k in F2 show, because that miss belongs
 to the squashed path. The other thread's ready is then low. When accepted
 mispredict resolutions of both threads are presented in one cycle,
 ``treq_ready[0]`` is high and ``treq_ready[1]`` is low.
-``treq_ready[k]`` is low, whatever else holds, in the following cycles:
+
+A thread whose accepted mispredict resolution had no request of its own taken
+in its cycle, such as thread 1 of a pair, keeps that priority in the next
+cycle. ``treq_ready[k]`` is then high whatever the queue room and the
+outstanding block show, also while thread k's flush output shows the partial
+flush of that resolution, and the other thread's ready is low. A mispredict
+resolution accepted in that cycle takes the port first, and of two threads
+with the kept priority thread 0 has it.
+
+Apart from the cycle of the kept priority, ``treq_ready[k]`` is low, whatever
+else holds, in the following cycles:
 
 * a cycle in which thread k's flush output shows a flush, full or partial,
 * an invalidate cycle,
 * a fill bubble, the one cycle in which a waiting fill closes the request port
-  (Dschubba-SMT Engine Specification, section 4.3),
+  (Dschubba-SMT Engine Specification, section 4.3), except for the request of
+  a thread whose mispredict resolution is accepted in that cycle,
 * every cycle in which the trace path is disabled.
+
+A full flush of thread k, an invalidate, a fill bubble and a disabled trace
+path also close the port in the cycle of the kept priority.
 
 A request that is not taken has no effect, and the front end holds it until it
 is taken unless a flush or a resolution of its thread redirects the front end.

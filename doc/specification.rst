@@ -456,9 +456,17 @@ bundle in repair cycle 1.
 * ROB rows within the thread's ROB cap and free in the shared pool, after the
   free slots of the thread's tail row,
 * scheduler entries within the thread's scheduler cap and within the room of
-  the bank that each uop is steered to, with every ALU uop counted against both
-  bank 0 and bank 1,
+  the bank that each uop is steered to, where an ALU uop can be steered to
+  bank 0 or bank 1 (below),
 * load and store credits of the thread.
+
+An ALU uop in flight is counted against both bank 0 and bank 1, because either
+can take it. A uop fixed to bank 0 or bank 1 must fit that bank's room after
+these counts, and the uops of the bundle for either bank, its ALU uops
+included, must fit the sum of the two rooms after every uop in flight for
+them. An ALU uop of the bundle is therefore checked against the sum alone,
+and a bundle with no uop fixed to bank 0 or bank 1 is not held back when the
+uops in flight, counted against both, exceed one of the two rooms.
 
 A repairing thread in its two priority cycles is the exception. When its
 candidate from trace lines is not covered whole, it is cut to the longest
@@ -477,21 +485,25 @@ Each bank keeps ``BankShare`` = 6 entries per thread that the other thread
 cannot take, so a thread holds at most 18 entries of a bank. The room of bank b
 for thread t is ``bank_free[b][t] = BankEntries - own - max(other, BankShare)``,
 where own counts the entries that thread t holds in the bank and other those of
-the other thread, its in-flight uops in R1 to D included. Dispatch therefore
-never stalls on a resource, and one thread without resources never blocks the
-other. A cap counts the thread's own held rows or entries, and a bundle is
-selected only when that count plus the bundle stays at or below the cap. A cap
-write takes effect from the next cycle. Because bundles are otherwise selected
-whole, a ROB cap below 3 rows is taken as 3 and a scheduler cap below 6 entries
-as 6. A thread's tail row is held until its last column is written, and a full
-bundle beside a tail row with one free slot needs two more rows, so these
-floors let a drained thread always take its next bundle (Dschubba-SMT
-Interface Specification, section 4.2). The ROB is the one shared resource
-without a reserved share, so a ROB cap above ``RobCapCeiling`` = 53 rows, the
-pool less ``RobCapFloor`` = 3, is taken as 53. A thread at its ROB cap then
-leaves the other thread the rows of its floor. The scheduler cap needs no
-ceiling, because the bank shares above already keep 6 entries of every bank for
-the other thread.
+the other thread, its in-flight uops in R1 to D included. Dispatch shows the
+room of each thread from the entries held, and thread select adds the other
+thread's in-flight uops to other, so that they fill the part of its share that
+it does not hold before they reduce thread t's room. The room is never taken
+below the part of thread t's own share that it does not hold (BankShare - own),
+because the other thread cannot take that part. Dispatch therefore never stalls
+on a resource, and one thread without resources never blocks the other. A cap
+counts the thread's own held rows or entries, and a bundle is selected only when
+that count plus the bundle stays at or below the cap. A cap write takes effect
+from the next cycle. Because bundles are otherwise selected whole, a ROB cap
+below 3 rows is taken as 3 and a scheduler cap below 6 entries as 6. A thread's
+tail row is held until its last column is written, and a full bundle beside a
+tail row with one free slot needs two more rows, so these floors let a drained
+thread always take its next bundle (Dschubba-SMT Interface Specification,
+section 4.2). The ROB is the one shared resource without a reserved share, so a
+ROB cap above ``RobCapCeiling`` = 53 rows, the pool less ``RobCapFloor`` = 3, is
+taken as 53. A thread at its ROB cap then leaves the other thread the rows of
+its floor. The scheduler cap needs no ceiling, because the bank shares above
+already keep 6 entries of every bank for the other thread.
 
 A flush of a thread closes its tail row at the next clock edge (section 8.1),
 while the bundle selected in the flush cycle reaches D after it. The free slots
@@ -696,13 +708,17 @@ target of section 12, and the miss is listed in the known issues of the
 Dschubba-SMT Verification Plan, section 7, with its figure.
 
 When both threads resolve mispredicts in the same cycle, both are repaired in
-cycle 1, because maps and heads are kept per thread. The lookup port and R1
-take one thread a cycle, and the tie always goes to thread 0. Its request has
-the lookup port in cycle 0 and its bundle enters R1 in cycle 2, while thread 1's
-bundle enters R1 in cycle 3. Thread 1 therefore misses the repair target of
-section 12 in this case. The miss is listed in the known issues of the
-Dschubba-SMT Verification Plan, section 7, with the figure of the repair
-suite, which reports such events apart from single repairs.
+cycle 1, because maps and heads are kept per thread. The lookup port and R1 take
+one thread a cycle, and the tie always goes to thread 0. Its request has the
+lookup port in cycle 0 and its bundle enters R1 in cycle 2. Thread 1 keeps its
+request priority in cycle 1, through its own partial flush (Dschubba-SMT
+Interface Specification, section 3.1), so its request is taken in cycle 1 and
+the line that answers it passes from F2 to the bundle register in cycle 2, while
+the thread still has select priority. Thread 1's bundle therefore enters R1 in
+cycle 3. Thread 1 misses the repair target of section 12 in this case. The miss
+is listed in the known issues of the Dschubba-SMT Verification Plan, section 7,
+with the figure of the repair suite, which reports such events apart from single
+repairs.
 
 6.5 Walk
 ========

@@ -392,19 +392,19 @@ are listed in the known issues.
 ========================  =====  ========================================================
 Suite                     Build  Events
 ========================  =====  ========================================================
-repair                    smt2   1,410 repairs checked, 3 missed the bound (counted
-                                 only), 257 pairs with the lookup port given to thread 0
-repair-bound              smt2   2,036 repairs checked, 4 missed the bound (fails)
-repair-pairs              smt2   106 pairs, the lookup port given to thread 0 in all,
-                                 thread 1's bundle in R1 in cycle 5 in 102 of 103 and in
-                                 cycle 4 in 1, 105 first threads checked, none missed
-qsort-sha                 smt2   798 repairs checked, 42 missed the bound (counted only)
-recovery-walk             smt2   3,686 repairs checked, 544 missed the bound (counted
+repair                    smt2   1,429 repairs checked, 3 missed the bound (counted
+                                 only), 261 pairs with the lookup port given to thread 0
+repair-bound              smt2   2,065 repairs checked, none missed the bound
+repair-pairs              smt2   112 pairs, the lookup port given to thread 0 in all,
+                                 thread 1's bundle in R1 in cycle 3 in all 110 timed,
+                                 105 first threads checked, none missed, 1,835 single
+                                 repairs checked, none missed
+qsort-sha                 smt2   740 repairs checked, 6 missed the bound (counted only)
+recovery-walk             smt2   3,532 repairs checked, 521 missed the bound (counted
                                  only), 38 pairs with the lookup port given to thread 0
-corner-simultaneous-walk  smt2   15,516 repairs checked, 2,860 missed the bound, 71 of
-                                 442 first threads of a pair missed (counted only), 611
-                                 pairs with the lookup port given to thread 0, measured
-                                 before repair bundles were cut to their room
+corner-simultaneous-walk  smt2   12,747 repairs checked, 1,904 missed the bound, 50 of
+                                 325 first threads of a pair missed (counted only), 559
+                                 pairs with the lookup port given to thread 0
 alu-chain                 smt2   43,428 back-to-back ALU pairs
 alu-chain                 lite   41,504 back-to-back ALU pairs
 cancel-squash             smt2   Passes with the registered resolution; before it, 185
@@ -456,14 +456,15 @@ Case   Test                                               State
 17     dsc_tfill block cut by a mispredict is dropped     run
 18     a_no_select_under_cancel in every top-level        run
        suite; cancel-squash suite
-19     a_repair_bound in every smt2 suite; repair,        run, repair-bound
-       repair-bound and repair-pairs suites               failing
+19     a_repair_bound in every smt2 suite; repair,        run
+       repair-bound and repair-pairs suites; dsc_tsel
+       bank share rules
 20     dsc_sched unit test near_full, back-to-back        run
        bundles into one nearly full bank
 21     a_no_notice_in_flush in every top-level suite;     run
        cancel-squash suite
 22     repair-pairs suite, repair latency of the second   run
-       thread of a pair
+       thread of a pair; dsc_tc late repair request
 =====  =================================================  =================
 
 The counterexamples of the replay models are directed unit tests of
