@@ -584,20 +584,23 @@ module dsc_rename_fv
     end
   end
 
-  // Walk of the entries up to the branch, two a cycle at most
+  // Walk of the entries up to the branch, two a cycle at most. A start is
+  // taken in any cycle, that of its own partial flush included, and the
+  // read-out goes on while the thread's commit is paused and it is not
+  // flushed, as in the ROB.
   logic walking_q;
+  logic walk_go;
   logic [2:0] walk_next_q;
   logic [2:0] walk_last_q;
-  logic recovery;
 
-  assign recovery = mispredict || full_flush;
+  assign walk_go = walking_q && !walk.start && walk.pause[0] && !flush_valid[0];
 
   always_comb begin
     walk_lane_valid_drive = '0;
     walk_lane_drive       = '0;
     walk_keep_drive       = '0;
     walk_done_drive       = 1'b0;
-    if (walking_q) begin
+    if (walk_go) begin
       for (int i = 0; i < 2; i++) begin
         fv_entry_t entry;
         entry = entry_q[slot_at(head_q, int'(walk_next_q) + i)];
@@ -619,12 +622,12 @@ module dsc_rename_fv
     if (!rst_n) begin
       walking_q <= 1'b0;
     end else if (walk.start && walk.thread == 1'b0) begin
-      walking_q   <= !recovery;
+      walking_q   <= 1'b1;
       walk_next_q <= '0;
       walk_last_q <= 3'(slot_t'(slot_t'(walk.last) - head_q));
-    end else if (recovery || walk_done_drive) begin
+    end else if (!walk_go || walk_done_drive) begin
       walking_q <= 1'b0;
-    end else if (walking_q) begin
+    end else begin
       walk_next_q <= walk_next_q + 3'(walk_lane_valid_drive[0]) + 3'(walk_lane_valid_drive[1]);
     end
   end
@@ -672,20 +675,25 @@ module dsc_rename_fv
     end
   end
 
-  // A walk's first map write reaches the map in the cycle after it is sent
+  // A walk's first and last map writes reach the map in the cycle after
+  // they are sent
   logic walk_written_q;
+  logic walk_ended_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       walk_written_q <= 1'b0;
+      walk_ended_q   <= 1'b0;
     end else begin
       walk_written_q <= walk_lane_valid_drive[0];
+      walk_ended_q   <= walk_done_drive;
     end
   end
 
   always_comb begin
     if (rst_n) begin
       c_walk_written : cover (walk_written_q);
+      c_walk_ended : cover (walk_ended_q);
     end
   end
 

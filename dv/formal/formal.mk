@@ -14,14 +14,13 @@ FORMAL_PROOFS := \
   rename_isolation:dv/formal/rename.sby:isolation \
   rename_serial:dv/formal/rename.sby:serial \
   rename_partition:dv/formal/rename.sby:partition \
+  rename_walk:dv/formal/rename.sby:walk \
   sched_bank:dv/formal/sched_bank.sby:prove \
   rob:dv/formal/rob.sby:bmc \
   rob_reuse:dv/formal/rob.sby:reuse
 
-# Runs kept out of formal: the cover that finds the cycle of a walk's first
-# map write, and the ROB proof by induction, which does not finish
+# Kept out of formal: the ROB proof by induction, which does not finish
 FORMAL_EXTRA := \
-  rename_walk:dv/formal/rename.sby:walk \
   rob_induction:dv/formal/rob.sby:induction
 
 proof_name = $(word 1,$(subst :, ,$(1)))

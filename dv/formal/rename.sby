@@ -10,9 +10,9 @@ isolation: depth 4
 serial: mode bmc
 serial: depth 8
 partition: mode bmc
-partition: depth 8
+partition: depth 9
 walk: mode cover
-walk: depth 11
+walk: depth 9
 
 [engines]
 isolation: smtbmc yices
