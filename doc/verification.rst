@@ -1127,6 +1127,9 @@ rename_partition  Every tag of each share is held exactly once, between   smtbmc
                   the commit head and the tail of its free list or in     bitwuzla
                   the architectural map, and no speculative mapping
                   names a free tag
+rename_walk       Cover of the rename_partition wrapper at the same       smtbmc
+                  depth: a walk's first and last map writes reach the     bitwuzla
+                  map
 sched_bank        Issue once per cancel, free once per write, counts      abc pdr
                   equal to the entries held, reissue within the bound
 rob               Commit of held uops only, oldest first and in age       smtbmc
@@ -1165,7 +1168,11 @@ in the wrapper, which stands in for dsc_rob. Uops enter it as they leave R3,
 commit takes at most two of the oldest a cycle and never an unresolved branch,
 commit stops while the thread waits for or runs a walk, and a walk reads the
 entries from the oldest up to the branch, one or two a cycle, naming the
-checkpoints of the unresolved branches it reads. The architectural maps, the
+checkpoints of the unresolved branches it reads. As in dsc_rob, a walk start
+is taken in any cycle, that of the walk's own partial flush included, and the
+read-out goes on while the thread's commit is paused and the thread is not
+flushed. The buffer sends the first entries in the cycle after the start, one
+cycle sooner than dsc_rob. The architectural maps, the
 released tags and the commit heads come from the real dsc_rob_map. The buffer
 is a model of a unit in place of the unit, and it is listed in the known
 issues (formal-partition-rob) with the reasons that dsc_rob is not yet used.
@@ -1179,7 +1186,11 @@ of the sources under ``build/formal/planted/<id>/``, never to the design, runs
 the job task named in its row there and passes only when the run ends in a
 failed assertion. The bugs of sched_bank and rob_reuse run in a bounded task
 of the same properties, because a failed induction step alone is no
-counterexample, and the bug of rename_isolation fails in its base case. The bugs are given in the following table.
+counterexample, and the bug of rename_isolation fails in its base case.
+rename_partition has a second bug, ckpt-walk-head, in the head restore of a
+walk. It is caught in step 8 by the assertion that no speculative mapping
+names a free tag, which shows that the depth reaches a walk's map writes. The
+bugs are given in the following table.
 
 ===================  ================  ============  ===================================
 Id                   Proof             Unit          Bug
@@ -1192,6 +1203,9 @@ ckpt-repair-heads    rename_serial     dsc_ckpt      The heads formed for an exi
 free-flush-head      rename_partition  dsc_free      A full flush sets the allocation
                                                      head to the commit head before this
                                                      cycle's commits
+ckpt-walk-head       rename_partition  dsc_ckpt      The allocation head of a walk stays
+                                                     at the commit head while the walk
+                                                     writes integer registers
 sched-issue-once     sched_bank        dsc_sched     A selected entry stays a candidate
 sched-reissue        sched_bank        dsc_sched     Younger entries count as ahead in
                                                      select
@@ -1206,45 +1220,50 @@ rob-row-release      rob_reuse         dsc_rob       A row returns to the pool w
 ------------
 
 The results are given in the following table. Each row was measured by
-``make formal`` in the rehearsal of ``.ci/run`` of section 8.1, which ran the
-proofs two at a time beside the tests of both builds, and each proof alone is
-made by ``make build/formal/<proof>.result``. The time is the CPU time of the
-run as ``prove.sh`` prints it. The planted bugs were run by
-``make formal-planted`` on the sources before the rename and ROB changes of
-the same round, and the bugs of rename_serial, rob and rob_reuse again after
-them by their own targets (``make build/formal/planted/<id>.result``).
+``make formal``, which ran the proofs two at a time on a machine shared with
+other builds at a load average of 14 to 21, and each proof alone is made by
+``make build/formal/<proof>.result``. The time is the CPU time of the run as
+``prove.sh`` prints it. The planted bugs were run by
+``make formal-planted FORMAL_JOBS=1`` on the same sources.
 
 ================  ==============================  ===========  ========  ===============
 Proof             Size                            Bound        CPU (s)   Planted bug
 ================  ==============================  ===========  ========  ===============
-rename_isolation  8 tags a class, 2 threads,      induction          24  caught
+rename_isolation  8 tags a class, 2 threads,      induction          25  caught
                   3 registers, 2 checkpoints
-rename_serial     The same, traffic on thread 0   depth 8            84  caught
-rename_partition  The same, traffic on thread 0   depth 8            84  caught
-sched_bank        One bank of 4 entries, its 3    induction         114  3 caught
+rename_serial     The same, traffic on thread 0   depth 8            72  caught
+rename_partition  The same, traffic on thread 0   depth 9           194  2 caught
+rename_walk       The same                        cover 9            75  none (cover)
+sched_bank        One bank of 4 entries, its 3    induction          76  3 caught
                   ports, 4 poison bits
-rob               dsc_rob with 4 rows of 4        depth 6            27  caught
+rob               dsc_rob with 4 rows of 4        depth 6            17  caught
                   entries, resolution and walk
                   lanes idle
-rob_reuse         The same                        induction          42  caught
+rob_reuse         The same                        induction          31  caught
 ================  ==============================  ===========  ========  ===============
 
-The six proofs took 375 s of CPU and 465 s of wall time in all, two at a time
-on a loaded machine. ``make formal-planted`` caught all eight planted bugs in
-275 s of CPU and 226 s of wall time. Before the resolution lane was
-registered the rename proofs took up to 1,423 s each at a load average of 40
-to 80, so ``FORMAL_TIMEOUT`` is set to 1,800 s. The time on 2 idle cores was
-not measured.
+The seven runs took 491 s of CPU and 401 s of wall time in all. Alone on an
+idle machine rename_partition took 92 s of CPU and rob 11 s.
+``make formal-planted`` caught all nine planted bugs, one at a time, in 320 s
+of CPU and 536 s of wall time. ``FORMAL_TIMEOUT`` is set to 1,800 s so that a run on a loaded machine
+can end. The time on 2 idle cores was not measured.
 
-Two runs are kept out of ``make formal`` and made only by their own targets.
-``make build/formal/rename_walk.result`` is a cover of the rename_partition
-wrapper at depth 11, which took 97 s of CPU. It reaches a walk's first map
-write in the map in cycle 10 and in no cycle before (specification, section
-11.1), which the depth of rename_partition does not reach (known issue
-rename_partition-walk). At depth 9 rename_partition took 261 s of CPU, and at
-depth 10 its step 9 had not ended after 12 minutes. ``make
-build/formal/rob_induction.result`` is the ROB proof by induction of section
-10.5, which does not finish (known issue formal-rob).
+rename_walk is a cover of the rename_partition wrapper at the same depth. It
+passes only when a walk's first map write and its last map write each reach
+the map within the depth, so a change that moves the walk later fails
+``make formal`` rather than leaving the walk outside the proof. Both are
+reached in cycle 8: the branch without a checkpoint renames in cycle 3 while
+both checkpoints of the thread are held, its registered resolution in cycle 6
+starts the walk, the buffer reads the entries in cycle 7 and the map holds
+them in cycle 8. A walk read in two cycles ends in cycle 9 at the earliest,
+which a cover of the same wrapper at depth 13 showed, so walks of more than
+one read-out cycle are outside the depth (known issue rename_partition-walk).
+At depth 10 the proof's step 8 took about 4 minutes and its step 9 had not
+ended after 3 minutes at a load average of 15.
+
+``make build/formal/rob_induction.result`` is kept out of ``make formal``. It
+is the ROB proof by induction of section 10.5, which does not finish (known
+issue formal-rob).
 
 10.5 Scheduler and ROB Proofs
 -----------------------------
