@@ -1239,23 +1239,22 @@ Proof                      Depth  Longest window within the depth
 Restore and serial rename  8      A line of three slots sent one slot a cycle from
                                   cycle 1 leaves R3 in cycle 5, and the registered
                                   resolution of its last exit is restored in cycle 6
-Invariant 1                8      A tag allocated in cycle 1 leaves R3 in cycle 3,
-                                  commits in cycle 4 beside a full flush or a
-                                  resolution, and a repair of a branch renamed in
-                                  cycle 1 has restored the map and heads in cycle 5
+Invariant 1                9      A walk requested in cycle 6 reads its entries in
+                                  cycle 7, and its map writes are in the map and
+                                  its checkpoints freed in cycle 8
 =========================  =====  ===================================================
 
 The resolution lane of these proofs is the one registered at the engine
 boundary, which repairs in its own cycle. A walk starts only when both
 checkpoints of the thread are held, so its branch renames in cycle 3 at the
-earliest and its registered resolution comes in cycle 6. dsc_rename raises
-its walk start in that cycle, which the proof's ROB buffer does not take while
-the thread is repaired, and again in cycle 8. The walk then sends its first
-map write in cycle 9, and the write is in the map in cycle 10. These cycles
-were found by a cover of the proof wrapper at depth 11, which reaches the
-write in cycle 10 and in no earlier cycle. A depth of 8
-checks cycles 0 to 7, so invariant 1 is not proved through the map writes of a
-walk, which are covered in simulation only.
+earliest and its registered resolution comes in cycle 6. dsc_rename starts
+the walk in that cycle, and the proof's ROB buffer, like dsc_rob, takes the
+start in the cycle of the walk's own partial flush. The buffer reads the
+entries in the next cycle, cycle 7, one cycle sooner than dsc_rob. A cover of
+the proof wrapper at the same depth reaches the first and the last map write
+of a walk in the map in cycle 8. A walk read in two cycles ends in cycle 9 at
+the earliest, so invariant 1 is proved through walks of one read-out cycle,
+and longer walks are covered in simulation only.
 
 11.2 Scheduling Proof
 =====================
