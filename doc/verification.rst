@@ -1245,8 +1245,8 @@ rob_reuse         The same                        induction          31  caught
 The seven runs took 491 s of CPU and 401 s of wall time in all. Alone on an
 idle machine rename_partition took 92 s of CPU and rob 11 s.
 ``make formal-planted`` caught all nine planted bugs, one at a time, in 320 s
-of CPU and 536 s of wall time. ``FORMAL_TIMEOUT`` is set to 1,800 s so that a run on a loaded machine
-can end. The time on 2 idle cores was not measured.
+of CPU and 536 s of wall time. ``FORMAL_TIMEOUT`` is set to 1,800 s so that a
+run on a loaded machine can end. The time on 2 idle cores was not measured.
 
 rename_walk is a cover of the rename_partition wrapper at the same depth. It
 passes only when a walk's first map write and its last map write each reach
@@ -1261,9 +1261,9 @@ one read-out cycle are outside the depth (known issue rename_partition-walk).
 At depth 10 the proof's step 8 took about 4 minutes and its step 9 had not
 ended after 3 minutes at a load average of 15.
 
-``make build/formal/rob_induction.result`` is kept out of ``make formal``. It
-is the ROB proof by induction of section 10.5, which does not finish (known
-issue formal-rob).
+The ROB's induction of the age order, rob_ages and rob_order, is kept out of
+``make formal`` and made by its own targets (section 10.5), because rob_ages
+does not finish (known issue formal-rob).
 
 10.5 Scheduler and ROB Proofs
 -----------------------------
@@ -1311,15 +1311,24 @@ rob-row-release runs as a bounded proof of the same properties at 6 steps and
 is caught in step 5.
 
 The two properties of age order stay bounded at 6 steps in rob, which runs
-without the invariants, because they held its fourth step for over 4 minutes.
-With the invariants on ages the induction
-(``make build/formal/rob_induction.result``, kept out of ``make formal``) had
-not ended one step after 10 minutes with Bitwuzla or 5 minutes with Yices, and
-abc pdr did not close it. A row's reuse needs 9 steps (specification, section
-11.2), so the age order of commits from a reused row is checked in simulation
-only, and the shortfall is listed in the known issues (formal-rob). The planted
-bug rob-commit-order runs at 9 steps, where the counterexample is found in step
-6.
+without the invariants. At 9 steps its step 6 had not ended after 10 minutes
+with Bitwuzla, whether the task asserted every property or the two alone,
+assumed the invariants that rob_reuse proves, or was first reduced by Yosys's
+register optimizations.
+
+Their induction is split into two tasks, which are kept out of ``make formal``.
+Both assume the invariants that rob_reuse proves on the same proof top, which
+is sound because that proof does not depend on them. rob_order
+(``make build/formal/rob_order.result``) also assumes the invariants on ages
+and proves the two properties of age order in one step, in 33 s of CPU, so the
+age order follows from the invariants. rob_ages
+(``make build/formal/rob_ages.result``) asserts the invariants on ages, and its
+induction step had not ended after 16 minutes with Bitwuzla or 10 minutes with
+Yices, and abc pdr had not converged after 10 minutes. A row's reuse needs 9
+steps (specification, section 11.2), so until rob_ages closes the age order of
+commits from a reused row is checked in simulation only, and the shortfall is
+listed in the known issues (formal-rob). The planted bug rob-commit-order runs
+at 9 steps, where the counterexample is found in step 6.
 
 The checkers run under the simulator in ``tb_dsc_sched``, ``tb_sched``,
 ``tb_dsc_rob`` and ``tb_rob`` (``make sva``) as well as under Verilator in the

@@ -19,9 +19,11 @@ FORMAL_PROOFS := \
   rob:dv/formal/rob.sby:bmc \
   rob_reuse:dv/formal/rob.sby:reuse
 
-# Kept out of formal: the ROB proof by induction, which does not finish
+# Kept out of formal: the induction of the ROB's invariants on ages, which
+# does not finish, and the age order that follows from them
 FORMAL_EXTRA := \
-  rob_induction:dv/formal/rob.sby:induction
+  rob_ages:dv/formal/rob.sby:ages \
+  rob_order:dv/formal/rob.sby:order
 
 proof_name = $(word 1,$(subst :, ,$(1)))
 proof_job = $(word 2,$(subst :, ,$(1)))

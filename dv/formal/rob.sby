@@ -3,7 +3,8 @@ bmc
 planted
 reuse
 reuse_planted
-induction
+ages
+order
 
 [options]
 bmc: mode bmc
@@ -14,15 +15,18 @@ reuse: mode prove
 reuse: depth 1
 reuse_planted: mode bmc
 reuse_planted: depth 6
-induction: mode prove
-induction: depth 1
+ages: mode prove
+ages: depth 1
+order: mode prove
+order: depth 1
 
 [engines]
 bmc: smtbmc bitwuzla
 planted: smtbmc bitwuzla
 reuse: smtbmc bitwuzla
 reuse_planted: smtbmc bitwuzla
-induction: smtbmc bitwuzla
+ages: smtbmc bitwuzla
+order: smtbmc bitwuzla
 
 [script]
 plugin -i slang
@@ -30,12 +34,19 @@ bmc: read_slang -D DSC_SMALL -D FORMAL --top dsc_formal_rob -f files.f
 planted: read_slang -D DSC_SMALL -D FORMAL --top dsc_formal_rob -f files.f
 reuse: read_slang -D DSC_ROB_INDUCTION -D DSC_SMALL -D FORMAL --top dsc_formal_rob -f files.f
 reuse_planted: read_slang -D DSC_ROB_INDUCTION -D DSC_SMALL -D FORMAL --top dsc_formal_rob -f files.f
-induction: read_slang -D DSC_ROB_INDUCTION -D DSC_SMALL -D FORMAL --top dsc_formal_rob -f files.f
+ages: read_slang -D DSC_ROB_INDUCTION -D DSC_SMALL -D FORMAL --top dsc_formal_rob -f files.f
+order: read_slang -D DSC_ROB_INDUCTION -D DSC_SMALL -D FORMAL --top dsc_formal_rob -f files.f
 prep -top dsc_formal_rob
 reuse: flatten
 reuse: chformal -assert -remove c:*a_commit_oldest* c:*a_commit_order* c:*a_ages* c:*a_group_ages*
 reuse_planted: flatten
 reuse_planted: chformal -assert -remove c:*a_commit_oldest* c:*a_commit_order* c:*a_ages* c:*a_group_ages*
+ages: flatten
+ages: chformal -assert -remove c:*a_commit_* c:*a_write_free*
+ages: chformal -assert -assert2assume c:*a_list* c:*a_tail* c:*a_rows* c:*a_entries* c:*a_group c:*a_lane_idle*
+order: flatten
+order: chformal -assert -remove c:*a_commit_live* c:*a_commit_uncut* c:*a_write_free*
+order: chformal -assert -assert2assume c:*a_list* c:*a_tail* c:*a_rows* c:*a_entries* c:*a_group c:*a_lane_idle* c:*a_ages* c:*a_group_ages*
 
 [file files.f]
 dsc_pkg.sv
