@@ -1261,9 +1261,9 @@ one read-out cycle are outside the depth (known issue rename_partition-walk).
 At depth 10 the proof's step 8 took about 4 minutes and its step 9 had not
 ended after 3 minutes at a load average of 15.
 
-The ROB's induction of the age order, rob_ages and rob_order, is kept out of
-``make formal`` and made by its own targets (section 10.5), because rob_ages
-does not finish (known issue formal-rob).
+The ROB's induction of the age order, rob_ages, rob_group_ages and rob_order,
+is run by ``make formal-age-order`` and kept out of ``make formal`` because of
+its run time (section 10.5, known issue formal-rob).
 
 10.5 Scheduler and ROB Proofs
 -----------------------------
@@ -1316,19 +1316,37 @@ with Bitwuzla, whether the task asserted every property or the two alone,
 assumed the invariants that rob_reuse proves, or was first reduced by Yosys's
 register optimizations.
 
-Their induction is split into two tasks, which are kept out of ``make formal``.
-Both assume the invariants that rob_reuse proves on the same proof top, which
-is sound because that proof does not depend on them. rob_order
-(``make build/formal/rob_order.result``) also assumes the invariants on ages
-and proves the two properties of age order in one step, in 33 s of CPU, so the
-age order follows from the invariants. rob_ages
-(``make build/formal/rob_ages.result``) asserts the invariants on ages, and its
-induction step had not ended after 16 minutes with Bitwuzla or 10 minutes with
-Yices, and abc pdr had not converged after 10 minutes. A row's reuse needs 9
-steps (specification, section 11.2), so until rob_ages closes the age order of
-commits from a reused row is checked in simulation only, and the shortfall is
-listed in the known issues (formal-rob). The planted bug rob-commit-order runs
-at 9 steps, where the counterexample is found in step 6.
+Their induction is split into the three tasks of the following table, which
+``make formal-age-order`` runs and which are kept out of ``make formal``
+because of their run time. Each assumes the invariants that rob_reuse proves
+on the same proof top, which is sound because that proof uses none of the
+invariants on ages or the properties of age order. The invariant on the
+entries' ages is proved with the invariant on the group's ages assumed in every
+cycle, and the group's ages with the entries' ages assumed in the cycle before
+only (the define ``DSC_ROB_AGES``). Both therefore hold by induction over
+cycles: the group's ages of a cycle follow from both invariants in the cycle
+before, and the entries' ages then follow as well. The CPU times were
+measured by each task's own target (``make build/formal/<task>.result``) on
+the shared machine.
+
+==============  ===========================================  =========  ========
+Task            Asserted, with the invariants assumed        Bound      CPU (s)
+==============  ===========================================  =========  ========
+rob_ages        Entries' ages, with the group's ages         induction       362
+rob_group_ages  Group's ages, with the entries' ages in the  induction        97
+                cycle before
+rob_order       a_commit_oldest and a_commit_order, with     induction        23
+                every invariant
+==============  ===========================================  =========  ========
+
+So the age order holds without bound, through a row's reuse, which needs 9
+steps (specification, section 11.2). The three tasks have no planted bug of
+their own, because a failed induction step is no counterexample. The planted
+bug rob-commit-order shows that the two properties of age order fail on a
+commit-order fault. It runs at 9 steps without the invariants, where the
+counterexample is found in step 6. With both invariants on ages asserted in
+one task, its induction step had not ended after 16 minutes with Bitwuzla or
+10 minutes with Yices, and abc pdr had not converged after 10 minutes.
 
 The checkers run under the simulator in ``tb_dsc_sched``, ``tb_sched``,
 ``tb_dsc_rob`` and ``tb_rob`` (``make sva``) as well as under Verilator in the

@@ -429,6 +429,28 @@ module dsc_formal_rob
       a_lane_idle : assert (u_rob.u_flush.take_q == '0 && u_rob.u_flush.mispredict_q == '0);
     end
   end
+
+`ifdef DSC_ROB_AGES
+  // The group's ages are proved with the entries' ages assumed in the cycle
+  // before only, and the entries' ages with the group's assumed in every
+  // cycle. Together they hold by induction over cycles, because the step of
+  // the group's ages never uses the entries' ages of the same cycle.
+  logic ages_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ages_q <= 1'b1;
+    end else begin
+      ages_q <= &age_ok;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      m_ages_before : assume (ages_q);
+    end
+  end
+`endif
 `endif
 
 endmodule

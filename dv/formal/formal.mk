@@ -19,10 +19,10 @@ FORMAL_PROOFS := \
   rob:dv/formal/rob.sby:bmc \
   rob_reuse:dv/formal/rob.sby:reuse
 
-# Kept out of formal: the induction of the ROB's invariants on ages, which
-# does not finish, and the age order that follows from them
+# The ROB's age order by induction, kept out of formal for its run time
 FORMAL_EXTRA := \
   rob_ages:dv/formal/rob.sby:ages \
+  rob_group_ages:dv/formal/rob.sby:group_ages \
   rob_order:dv/formal/rob.sby:order
 
 proof_name = $(word 1,$(subst :, ,$(1)))
@@ -30,6 +30,7 @@ proof_job = $(word 2,$(subst :, ,$(1)))
 proof_task = $(word 3,$(subst :, ,$(1)))
 
 FORMAL_RESULTS := $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_DIR)/$(call proof_name,$(proof)).result)
+FORMAL_EXTRA_RESULTS := $(foreach proof,$(FORMAL_EXTRA),$(FORMAL_DIR)/$(call proof_name,$(proof)).result)
 FORMAL_PLANTED := $(addprefix $(FORMAL_DIR)/planted/,$(addsuffix .result, \
   $(shell awk -F'\t' '$$1 ~ /^[a-z]/ && $$1 != "id" { print $$1 }' $(FORMAL_TABLE))))
 
@@ -52,6 +53,10 @@ endef
 formal: FORCE
 	@mkdir -p $(FORMAL_DIR)
 	$(call formal_run,$(FORMAL_RESULTS))
+
+formal-age-order: FORCE
+	@mkdir -p $(FORMAL_DIR)
+	$(call formal_run,$(FORMAL_EXTRA_RESULTS))
 
 formal-planted: FORCE
 	@mkdir -p $(FORMAL_DIR)

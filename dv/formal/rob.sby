@@ -4,6 +4,7 @@ planted
 reuse
 reuse_planted
 ages
+group_ages
 order
 
 [options]
@@ -17,6 +18,8 @@ reuse_planted: mode bmc
 reuse_planted: depth 6
 ages: mode prove
 ages: depth 1
+group_ages: mode prove
+group_ages: depth 1
 order: mode prove
 order: depth 1
 
@@ -26,6 +29,7 @@ planted: smtbmc bitwuzla
 reuse: smtbmc bitwuzla
 reuse_planted: smtbmc bitwuzla
 ages: smtbmc bitwuzla
+group_ages: smtbmc bitwuzla
 order: smtbmc bitwuzla
 
 [script]
@@ -35,6 +39,7 @@ planted: read_slang -D DSC_SMALL -D FORMAL --top dsc_formal_rob -f files.f
 reuse: read_slang -D DSC_ROB_INDUCTION -D DSC_SMALL -D FORMAL --top dsc_formal_rob -f files.f
 reuse_planted: read_slang -D DSC_ROB_INDUCTION -D DSC_SMALL -D FORMAL --top dsc_formal_rob -f files.f
 ages: read_slang -D DSC_ROB_INDUCTION -D DSC_SMALL -D FORMAL --top dsc_formal_rob -f files.f
+group_ages: read_slang -D DSC_ROB_INDUCTION -D DSC_ROB_AGES -D DSC_SMALL -D FORMAL --top dsc_formal_rob -f files.f
 order: read_slang -D DSC_ROB_INDUCTION -D DSC_SMALL -D FORMAL --top dsc_formal_rob -f files.f
 prep -top dsc_formal_rob
 reuse: flatten
@@ -43,7 +48,10 @@ reuse_planted: flatten
 reuse_planted: chformal -assert -remove c:*a_commit_oldest* c:*a_commit_order* c:*a_ages* c:*a_group_ages*
 ages: flatten
 ages: chformal -assert -remove c:*a_commit_* c:*a_write_free*
-ages: chformal -assert -assert2assume c:*a_list* c:*a_tail* c:*a_rows* c:*a_entries* c:*a_group c:*a_lane_idle*
+ages: chformal -assert -assert2assume c:*a_list* c:*a_tail* c:*a_rows* c:*a_entries* c:*a_group c:*a_lane_idle* c:*a_group_ages*
+group_ages: flatten
+group_ages: chformal -assert -remove c:*a_commit_* c:*a_write_free* c:*a_ages*
+group_ages: chformal -assert -assert2assume c:*a_list* c:*a_tail* c:*a_rows* c:*a_entries* c:*a_group c:*a_lane_idle*
 order: flatten
 order: chformal -assert -remove c:*a_commit_live* c:*a_commit_uncut* c:*a_write_free*
 order: chformal -assert -assert2assume c:*a_list* c:*a_tail* c:*a_rows* c:*a_entries* c:*a_group c:*a_lane_idle* c:*a_ages* c:*a_group_ages*
