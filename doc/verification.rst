@@ -1327,7 +1327,8 @@ only (the define ``DSC_ROB_AGES``). Both therefore hold by induction over
 cycles: the group's ages of a cycle follow from both invariants in the cycle
 before, and the entries' ages then follow as well. The CPU times were
 measured by each task's own target (``make build/formal/<task>.result``) on
-the shared machine.
+the shared machine, and ``make formal-age-order`` passed all three in 503 s of
+CPU and 461 s of wall time.
 
 ==============  ===========================================  =========  ========
 Task            Asserted, with the invariants assumed        Bound      CPU (s)
