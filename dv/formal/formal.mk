@@ -14,21 +14,23 @@ FORMAL_PROOFS := \
   rename_isolation:dv/formal/rename.sby:isolation \
   rename_serial:dv/formal/rename.sby:serial \
   rename_partition:dv/formal/rename.sby:partition \
+  rename_walk:dv/formal/rename.sby:walk \
   sched_bank:dv/formal/sched_bank.sby:prove \
   rob:dv/formal/rob.sby:bmc \
   rob_reuse:dv/formal/rob.sby:reuse
 
-# Runs kept out of formal: the cover that finds the cycle of a walk's first
-# map write, and the ROB proof by induction, which does not finish
+# The ROB's age order by induction, kept out of formal for its run time
 FORMAL_EXTRA := \
-  rename_walk:dv/formal/rename.sby:walk \
-  rob_induction:dv/formal/rob.sby:induction
+  rob_ages:dv/formal/rob.sby:ages \
+  rob_group_ages:dv/formal/rob.sby:group_ages \
+  rob_order:dv/formal/rob.sby:order
 
 proof_name = $(word 1,$(subst :, ,$(1)))
 proof_job = $(word 2,$(subst :, ,$(1)))
 proof_task = $(word 3,$(subst :, ,$(1)))
 
 FORMAL_RESULTS := $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_DIR)/$(call proof_name,$(proof)).result)
+FORMAL_EXTRA_RESULTS := $(foreach proof,$(FORMAL_EXTRA),$(FORMAL_DIR)/$(call proof_name,$(proof)).result)
 FORMAL_PLANTED := $(addprefix $(FORMAL_DIR)/planted/,$(addsuffix .result, \
   $(shell awk -F'\t' '$$1 ~ /^[a-z]/ && $$1 != "id" { print $$1 }' $(FORMAL_TABLE))))
 
@@ -51,6 +53,10 @@ endef
 formal: FORCE
 	@mkdir -p $(FORMAL_DIR)
 	$(call formal_run,$(FORMAL_RESULTS))
+
+formal-age-order: FORCE
+	@mkdir -p $(FORMAL_DIR)
+	$(call formal_run,$(FORMAL_EXTRA_RESULTS))
 
 formal-planted: FORCE
 	@mkdir -p $(FORMAL_DIR)
