@@ -150,6 +150,11 @@ test-harness:
 	@echo "dv/harness holds no harness.mk, so its suites cannot run"; exit 1
 endif
 
+# Gate-level runs of the synthesized netlist, outside make test
+ifneq ($(wildcard dv/harness/harness.mk),)
+  include dv/gate/gate.mk
+endif
+
 # The unit testbenches and the harness's own tests do not depend on the build,
 # so they run with the full build only, and the lite build runs its top level
 ifeq ($(VARIANT),smt2)
@@ -256,4 +261,4 @@ mutants: FORCE
 # =============================================================================
 
 clean:
-	rm -rf $(BUILD) $(foreach variant,$(VARIANTS),obj_$(variant) obj_$(variant)_coverage)
+	rm -rf $(BUILD) $(foreach variant,$(VARIANTS),obj_$(variant) obj_$(variant)_coverage obj_gate_$(variant))

@@ -6,7 +6,8 @@ TOP_RUN_DIR      := build/test/top_$(VARIANT)
 TOP_RUN          := ./$(TOP_BIN) --spike-binary $(SPIKE) --quiet --max-cycles 1000000
 TOP_RANDOM_INIT  := +verilator+rand+reset+2
 
-# $(call top_suite,NAME,ARGUMENTS,SEED)
+# $(call top_suite,NAME,ARGUMENTS,SEED), whose arguments and seed are kept for
+# the gate-level run
 define top_suite
 .PHONY: top-$(1)
 top-$(1): top-locked-build
@@ -16,6 +17,8 @@ top-$(1): top-locked-build
 	  status=$$$$?; grep -E '^(ERROR|FAIL)' $(TOP_RUN_DIR)/$(1).log | head -20; \
 	  tail -n 1 $(TOP_RUN_DIR)/$(1).log; exit $$$$status
 TOP_SUITES += top-$(1)
+TOP_SUITE_ARGS.$(1) := $(2)
+TOP_SUITE_SEED.$(1) := $(3)
 endef
 
 P := prog
