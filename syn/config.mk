@@ -55,3 +55,12 @@ export MACRO_PLACE_HALO  = 2 2
 # Pins take every track, because units with interface ports and the flat top
 # carry more pins than every second track of the die edge can hold
 export PLACE_PINS_ARGS  ?= -min_distance 1 -min_distance_in_tracks
+
+# =============================================================================
+# Timing repair
+# =============================================================================
+
+# Hold is repaired to 20 ps on the flow's own timer, because the open timer
+# checks the outputs' hold at the fast corner against the slow tree's latency.
+# At 60 ps the repair stopped at its buffer cap with nothing gained.
+export HOLD_SLACK_MARGIN ?= 20
