@@ -12,7 +12,7 @@ POPPY ?= poppy
 
 # Poppy builds the harness model from Verilator's options. Verilator itself
 # passed 15 GB within three minutes of reading the full-size netlist, and was
-# stopped, while Poppy builds it in under three minutes and 7 GB.
+# stopped, while Poppy builds it in about four minutes and 8.5 GB.
 $(GATE_BIN): $(GATE_NETLIST) $(GATE_MODELS) $(addprefix $(HARNESS_DIR)/,$(TOP_CPP)) $(wildcard $(HARNESS_DIR)/*.h)
 	@rm -rf $(GATE_OBJ)
 	@mkdir -p $(GATE_OBJ)
