@@ -1305,3 +1305,34 @@ bug rob-commit-order runs at 9 steps, where the counterexample is found in step
 The checkers run under the simulator in ``tb_dsc_sched``, ``tb_sched``,
 ``tb_dsc_rob`` and ``tb_rob`` (``make sva``) as well as under Verilator in the
 unit tests of the same names.
+
+======================
+11 Gate-Level Runs
+======================
+
+The synthesized netlist of the whole engine, at full size, is checked by two
+targets outside CI. Both take the netlist that ``make synth`` writes and fail
+if it is missing or older than the RTL. Their figures and run times are given
+in ``syn/timing.rst``, section 4.5.
+
+``make gate-test`` builds the C++ harness on the netlist with the platform's
+cell models and a model of the RAM macro, and runs the top-level suite
+``GATE_SUITE`` (top-qsort-sha by default) with its own arguments and seed.
+Every committed register write is checked against Spike, and the target fails
+on any mismatch. The netlist carries no bound checker, so no assertion is
+checked and a suite that expects a checker event cannot be chosen.
+top-qsort-sha passed on the full netlist in 56,953 cycles, and
+top-trap-fencei passed as well.
+
+``make gate-reset`` starts the netlist from X in the simulator, with the cell
+models less their timing. ``dv/gate/tb_gate_reset.sv`` ties every other input
+low, holds both resets for one clock edge (``GATE_RESET_CYCLES``), releases
+them and fails if a control output is unknown in any of the 64 cycles that
+follow. The control outputs are the valids, readies and enables, the flushes,
+the poison masks, pready and pslverr. Payloads are counted but not checked.
+The check passed with 1 and with 5 reset cycles. Released before the first
+edge (``GATE_RESET_CYCLES=0``), it failed, which shows that an unknown output
+is caught.
+
+No routed netlist has been simulated, because the engine is laid out unit by
+unit and no routed netlist of the whole engine exists.

@@ -81,6 +81,7 @@ The tool flow and tool versions are described in `tools/README.rst`.
 | `make formal-planted`          | Deliberate test bugs applied to copies, each of which its proof must catch (outside CI) |
 | `make mutants`                 | Deliberate one-line faults applied to copies, each run against its test |
 | `make synth`, `make pnr`       | Synthesis at full size and layout unit by unit (outside CI, see `syn/timing.rst`) |
+| `make gate-test`, `make gate-reset` | The synthesized netlist of the whole engine in a top-level suite against Spike, and started from X with its control outputs checked after reset (outside CI, after `make synth`) |
 | `.ci/run`                      | Installs what it uses, then lint, elab, the tests of both builds with coverage and the proofs, the coverage report and the mutants |
 
 ## Status and Results
@@ -121,6 +122,7 @@ The following results were measured, each by the make target named.
 | Replay models, pipeline and messages                   | 617,522 and 1,830,839 states, no error   | `make model`                       |
 | Whole engine, synthesis before layout at 2.5 ns        | smt2 1,336,951 cells, worst slack -452 ps (missed), layout estimate +72 ps; lite -269 ps (missed) and +85 ps | `make synth`, `make synth VARIANT=lite` |
 | Synthesis of the units at 2.5 ns                       | `syn/timing.rst`                         | `make synth SYNTH_TOP=<unit>`      |
+| Synthesized netlist of the whole engine, full size     | top-qsort-sha passed, 189,862 commits against Spike in 56,953 cycles; every control output known from the first cycle after a one-edge reset from X | `make gate-test`, `make gate-reset` |
 | Layout of the units at both corners, 2.5 ns            | 7 of 11 units pass, routed with no fault and proved equal to their RTL (dsc_pm and dsc_free at full size); dsc_tc misses hold by 56.3 ps at BC, dsc_sched by 5.3 ps after two attempts, dsc_tsel by 20.8 ps and dsc_tfill by 41.1 ps (both at full size, setup +285.4 and +77.7 ps at WC) | `make pnr`, `make pnr-<unit>` |
 
 Timing at 2.5 ns is not yet closed before layout. The engine is laid out unit
