@@ -123,7 +123,7 @@ The following results were measured, each by the make target named.
 | Whole engine, synthesis before layout at 2.5 ns        | smt2 1,336,951 cells, worst slack -452 ps (missed), layout estimate +72 ps; lite -269 ps (missed) and +85 ps | `make synth`, `make synth VARIANT=lite` |
 | Synthesis of the units at 2.5 ns                       | `syn/timing.rst`                         | `make synth SYNTH_TOP=<unit>`      |
 | Synthesized netlist of the whole engine, full size     | top-qsort-sha passed, 189,862 commits against Spike in 56,953 cycles; every control output known from the first cycle after a one-edge reset from X | `make gate-test`, `make gate-reset` |
-| Layout of the units at both corners, 2.5 ns            | 7 of 11 units pass, routed with no fault and proved equal to their RTL (dsc_pm and dsc_free at full size); dsc_tc misses hold by 56.3 ps at BC, dsc_sched by 5.3 ps after two attempts, dsc_tsel by 20.8 ps and dsc_tfill by 41.1 ps (both at full size, setup +285.4 and +77.7 ps at WC) | `make pnr`, `make pnr-<unit>` |
+| Layout of the units at both corners, 2.5 ns            | 7 of 11 units pass, routed with no fault and proved equal to their RTL (dsc_pm and dsc_free at full size); dsc_tc misses hold by 56.3 ps at BC, and after two attempts dsc_sched by 5.3 ps, dsc_tsel by 8.3 ps and dsc_tfill by 20.7 ps (both at full size, setup +235.0 and +53.1 ps at WC), each on an output checked against the slow tree's port clock latency | `make pnr`, `make pnr-<unit>` |
 
 Timing at 2.5 ns is not yet closed before layout. The engine is laid out unit
 by unit, dsc_rob, dsc_ckpt, dsc_rat, dsc_disp, dsc_sched and dsc_replay at the
