@@ -102,6 +102,18 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: FORCE
 	@$(MAKE) --no-print-directory eqcheck-$*
 	@tools/pnr_check.sh row $(PNR_ROOT)/$* $*
 
+# Sign-off figures again on the layouts in place, with the proof's last result
+pnr-signoff: FORCE
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-signoff-$$unit || true; \
+	done
+	@tools/pnr_check.sh table $(PNR_ROOT) $(PNR_UNITS)
+
+$(addprefix pnr-signoff-,$(PNR_UNITS)): pnr-signoff-%: FORCE
+	@test -d $(PNR_ROOT)/$*/results || { echo "FAIL  pnr-signoff: $* has no layout"; exit 1; }
+	@tools/pnr_check.sh unit $(PNR_ROOT)/$* $*_$(VARIANT) || echo "$*  figures incomplete"
+	@tools/pnr_check.sh row $(PNR_ROOT)/$* $*
+
 # =============================================================================
 # Equivalence of a routed unit
 # =============================================================================
