@@ -61,6 +61,6 @@ export PLACE_PINS_ARGS  ?= -min_distance 1 -min_distance_in_tracks
 # =============================================================================
 
 # Hold is repaired to 20 ps on the flow's own timer, because the open timer
-# checks the outputs' hold at the fast corner against the slow tree's latency.
-# At 60 ps the repair stopped at its buffer cap with nothing gained.
+# gives paths between registers a few picoseconds less hold at the fast
+# corner. At 60 ps the repair stopped at its buffer cap with nothing gained.
 export HOLD_SLACK_MARGIN ?= 20
