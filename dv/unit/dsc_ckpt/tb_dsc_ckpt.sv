@@ -298,7 +298,7 @@ module tb_dsc_ckpt;
     // Dispatch hands the squashed ages out again, so that the ages in flight
     // stay within the compare window
     next_age[t] = age + age_t'(1);
-    foreach (rob_list[t][i]) begin
+    for (int i = 0; i < rob_list[t].size(); i++) begin
       if (rob_list[t][i].age == age) next_id[t] = (int'(rob_list[t][i].id) + 1) % 256;
     end
     while (rob_list[t].size() != 0 && age_younger(
@@ -331,7 +331,7 @@ module tb_dsc_ckpt;
   endfunction
 
   function automatic int position(int t, ckpt_obj obj);
-    foreach (live[t][i]) begin
+    for (int i = 0; i < live[t].size(); i++) begin
       if (live[t][i] == obj) begin
         return i;
       end
@@ -359,7 +359,7 @@ module tb_dsc_ckpt;
   endfunction
 
   function automatic void release_obj(int t, ckpt_obj obj);
-    foreach (live[t][i]) begin
+    for (int i = 0; i < live[t].size(); i++) begin
       if (live[t][i] == obj) begin
         live[t].delete(i);
         break;
@@ -469,7 +469,7 @@ module tb_dsc_ckpt;
     if (walk.start) begin
       int index = -1;
       rd_thread = int'(walk.thread);
-      foreach (rob_list[rd_thread][i]) begin
+      for (int i = 0; i < rob_list[rd_thread].size(); i++) begin
         if (rob_list[rd_thread][i].id == walk.last && index < 0) index = i;
       end
       if (index < 0) fail($sformatf("cycle %0d: walk of a branch not held", cycle));
@@ -647,7 +647,7 @@ module tb_dsc_ckpt;
 
     // Checkpoints that nothing holds are freed at this edge
     for (int th = 0; th < NumThreads; th++) begin
-      foreach (live[th][i]) begin
+      for (int i = 0; i < live[th].size(); i++) begin
         if (!live[th][i].open && live[th][i].pending == '0) begin
           releasing[th].push_back(live[th][i]);
         end
@@ -963,7 +963,7 @@ module tb_dsc_ckpt;
         end
         repairs++;
       end
-      foreach (releasing[th][i]) begin
+      for (int i = 0; i < releasing[th].size(); i++) begin
         release_obj(th, releasing[th][i]);
         for (int p = 0; p < 2; p++) begin
           if (line_ref[th][p] == releasing[th][i]) begin
@@ -997,7 +997,7 @@ module tb_dsc_ckpt;
       if (walk.done && !kill[port_thread] && $test$plusargs("walktrace")) begin
         $display("cycle %0d walk end t%0d b age %0d keep %h", cycle, port_thread,
                  walk_branch[port_thread].entry.age, dut.walk_keep);
-        foreach (live[port_thread][i])
+        for (int i = 0; i < live[port_thread].size(); i++)
         $display(
             "   live id %0d age %0d open %0d pending %b",
             live[port_thread][i].id,
@@ -1005,7 +1005,7 @@ module tb_dsc_ckpt;
             live[port_thread][i].open,
             live[port_thread][i].pending
         );
-        foreach (rob_list[port_thread][i])
+        for (int i = 0; i < rob_list[port_thread].size(); i++)
         if (rob_list[port_thread][i].covered)
           $display(
               "   rob age %0d ref %0d/%0d resolved %0d",
@@ -1135,7 +1135,7 @@ module tb_dsc_ckpt;
                 $display("  entry %0d used %0d open %0d pending %b", c, dut.used_q[t][c],
                          dut.open_q[t][c], dut.pending_q[t][c]);
               end
-              foreach (live[t][i]) begin
+              for (int i = 0; i < live[t].size(); i++) begin
                 $display("  model id %0d open %0d pending %b", live[t][i].id, live[t][i].open,
                          live[t][i].pending);
               end
@@ -1182,7 +1182,7 @@ module tb_dsc_ckpt;
     end
     repeat (3) @(posedge clk);
     for (int t = 0; t < NumThreads; t++) begin
-      foreach (live[t][i]) begin
+      for (int i = 0; i < live[t].size(); i++) begin
         fail($sformatf(
              "cycle %0d thread %0d: checkpoint %0d open %0d pending %b after draining",
              cycle,
