@@ -282,6 +282,7 @@ module tb_dsc_ckpt;
       commit_heads[t].int_ptr = 8'(rnd_range(0, IntPregsPerThr - 1));
       commit_heads[t].fp_ptr = 8'(rnd_range(0, FpPregsPerThr - 1));
       arch[t] = {NumArchRegs{9'(rnd())}};
+      next_age[t] = age_t'(rnd());
     end
     snap_due.delete();
     snap_due_index.delete();
