@@ -129,6 +129,7 @@ module tb_dsc_tsel;
   int n_dead_fit;
   int n_prefix;
   int n_uops_thread[NumThreads];
+  int n_refused[NumThreads];
 
   function automatic bundle_lane_t trace_lane(item_t it, int s);
     bundle_lane_t lane;
@@ -409,6 +410,7 @@ module tb_dsc_tsel;
             end
           end
         end
+        if (ctrl_if.thread_en[t] && has[t] && cand_n[t] > 0 && !fits(t, need[t])) n_refused[t]++;
         eligible[t] = ctrl_if.thread_en[t] && has[t] && cand_n[t] > 0 && fits(t, need[t]) &&
                       !rename_hold[t] && !drop[t];
         favored[t] = eligible[t] && m_window[t] != 0;
@@ -781,17 +783,21 @@ module tb_dsc_tsel;
   endtask
 
   task automatic case_throughput();
-    int start_uops, start_cycle;
+    int start_uops, start_cycle, refused;
     full_lines(2'b01);
     run(10);
     start_uops = n_uops;
     start_cycle = cycle;
+    refused = n_refused[0];
     n_short = 0;
     run(300);
+    refused = n_refused[0] - refused;
     if (n_short != 0) fail($sformatf("%0d bundles under six uops with six held", n_short));
-    if (n_uops - start_uops < 59 * 30)
-      fail($sformatf("one thread renamed %0d uops in 300 cycles", n_uops - start_uops));
-    $display("throughput 16-uop lines: %0.2f uops a cycle", real'(n_uops - start_uops) / 300.0);
+    if (n_uops - start_uops < BundleWidth * (300 - refused))
+      fail($sformatf("one thread renamed %0d uops in 300 cycles, %0d of them refused for resources",
+                     n_uops - start_uops, refused));
+    $display("throughput 16-uop lines: %0.2f uops a cycle, %0d cycles refused for resources",
+             real'(n_uops - start_uops) / 300.0, refused);
     // Nine-uop lines need bundles across a line boundary
     line_len_min = 9;
     line_len_max = 9;
