@@ -684,7 +684,8 @@ module tb_dsc_tsel;
       bit f2_line;
       f2_line = line_if.valid && line_if.thread == t;
       ok[t] = trace_mode[t] && !flush_if.valid[t] &&
-              (redirect[t] || (int'(line_if.lines_free[t]) > int'(f2_line) && !redirect[1-t]));
+              (redirect[t] || (int'(line_if.lines_free[t]) > int'(f2_line) && !redirect[1-t] &&
+                               !(group_hold && dec_valid != '0 && int'(dec_thread) == t)));
     end
     f1_pending = 0;
     if (ok != 0 && $urandom_range(0, 99) < request_rate) begin
