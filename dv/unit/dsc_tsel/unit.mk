@@ -3,7 +3,7 @@
 # =============================================================================
 
 dsc_tsel_BUILD   := build/unit/dsc_tsel
-dsc_tsel_SEEDS   ?= 1 2
+dsc_tsel_SEEDS   ?= 1 2 4 7
 dsc_tsel_VFLAGS  := --binary --timing --assert --x-initial unique -Wno-fatal -O2 \
                   --build-jobs 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
                   --top-module tb_dsc_tsel -Mdir $(dsc_tsel_BUILD)/obj
