@@ -401,10 +401,9 @@ repair-pairs              smt2   106 pairs, the lookup port given to thread 0 in
 qsort-sha                 smt2   798 repairs checked, 42 missed the bound (counted only)
 recovery-walk             smt2   3,686 repairs checked, 544 missed the bound (counted
                                  only), 38 pairs with the lookup port given to thread 0
-corner-simultaneous-walk  smt2   15,516 repairs checked, 2,860 missed the bound, 71 of
-                                 442 first threads of a pair missed (counted only), 611
-                                 pairs with the lookup port given to thread 0, measured
-                                 before repair bundles were cut to their room
+corner-simultaneous-walk  smt2   12,531 repairs checked, 1,936 missed the bound, 56 of
+                                 346 first threads of a pair missed (counted only), 605
+                                 pairs with the lookup port given to thread 0
 alu-chain                 smt2   43,428 back-to-back ALU pairs
 alu-chain                 lite   41,504 back-to-back ALU pairs
 cancel-squash             smt2   Passes with the registered resolution; before it, 185
