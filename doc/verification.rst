@@ -176,6 +176,10 @@ replay-throttle           One thread missing and one not, with a low replay
                           threshold and with demotion off
 replay-branch             A replayed trace branch that mispredicts, resolved at
                           the minimum latency (smt2 only)
+sweep-walk-release        A seed of the seed and rate sweep on the decode path with
+                          resolutions held, in which a mispredict older than the
+                          walked branch and without a checkpoint is accepted in
+                          the walk's last cycle (smt2 only, a known issue)
 ========================  =========================================================
 
 Every run ends with one block of figures. The counters are read over APB, over

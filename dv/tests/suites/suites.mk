@@ -230,6 +230,19 @@ $(eval $(call top_suite,cancel-squash,--t0 $(P)/shadow-150.elf --t1 $(P)/qsort.e
   --l1miss 0.3 --expect-event dispatch-before-cancel --expect-event mispredict-beside-notice,46))
 
 # -----------------------------------------------------------------------------
+# Findings of the seed and rate sweep
+# -----------------------------------------------------------------------------
+
+ifeq ($(VARIANT),smt2)
+# a mispredict without a checkpoint, older than the walked branch, accepted in
+# the walk's last cycle, whose own walk pauses commit from the next cycle
+# (cycle 287,361 of about 420,000)
+$(eval $(call top_suite,sweep-walk-release,--t0 $(P)/chase-8.elf --t1 $(P)/loop24.elf --spike --seed 45682 --mispredict 0.12 \
+  --l1miss 0.1 --stall 0.3 --branchy --decode-only,45682))
+TOP_LONG_SUITES += top-sweep-walk-release
+endif
+
+# -----------------------------------------------------------------------------
 # Registration
 # -----------------------------------------------------------------------------
 
