@@ -182,6 +182,15 @@ sweep-walk-release        A seed of the seed and rate sweep on the decode path w
                           the walk's last cycle (smt2 only, a known issue)
 ========================  =========================================================
 
+Beyond the fixed seeds, a sweep ran the uninstrumented models 156 times with
+``--spike`` (92 runs of smt2 and 64 of lite, 11.8 million cycles in all), each
+on two test programs drawn at random, with a random seed and random initial
+state, wrong-path rates of 0.02 to 0.2 and load-miss rates of 0 to 0.3. Some
+runs added harness stalls (66), ``--branchy`` (18), ``--pair-resolutions``
+(18), ``--decode-only`` (15, smt2) or bank conflicts (11). All but one passed,
+and that one is kept as sweep-walk-release. The sweep's script is not kept,
+and make test runs only the failing seed.
+
 Every run ends with one block of figures. The counters are read over APB, over
 the measurement window where one is set (``--measure-from``,
 ``--measure-cycles``), and the targets follow the specification's formulas.
