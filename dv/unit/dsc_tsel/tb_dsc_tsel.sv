@@ -131,6 +131,7 @@ module tb_dsc_tsel;
   int n_sum_fit;
   int n_prefix;
   int n_uops_thread[NumThreads];
+  int n_refused[NumThreads];
 
   function automatic bundle_lane_t trace_lane(item_t it, int s);
     bundle_lane_t lane;
@@ -444,6 +445,7 @@ module tb_dsc_tsel;
             end
           end
         end
+        if (ctrl_if.thread_en[t] && has[t] && cand_n[t] > 0 && !fits(t, need[t])) n_refused[t]++;
         eligible[t] = ctrl_if.thread_en[t] && has[t] && cand_n[t] > 0 && fits(t, need[t]) &&
                       !rename_hold[t] && !drop[t];
         favored[t] = eligible[t] && m_window[t] != 0;
@@ -729,7 +731,8 @@ module tb_dsc_tsel;
       bit f2_line;
       f2_line = line_if.valid && line_if.thread == t;
       ok[t] = trace_mode[t] && !flush_if.valid[t] &&
-              (redirect[t] || (int'(line_if.lines_free[t]) > int'(f2_line) && !redirect[1-t]));
+              (redirect[t] || (int'(line_if.lines_free[t]) > int'(f2_line) && !redirect[1-t] &&
+                               !(group_hold && dec_valid != '0 && int'(dec_thread) == t)));
     end
     f1_pending = 0;
     if (ok != 0 && $urandom_range(0, 99) < request_rate) begin
@@ -828,17 +831,21 @@ module tb_dsc_tsel;
   endtask
 
   task automatic case_throughput();
-    int start_uops, start_cycle;
+    int start_uops, start_cycle, refused;
     full_lines(2'b01);
     run(10);
     start_uops = n_uops;
     start_cycle = cycle;
+    refused = n_refused[0];
     n_short = 0;
     run(300);
+    refused = n_refused[0] - refused;
     if (n_short != 0) fail($sformatf("%0d bundles under six uops with six held", n_short));
-    if (n_uops - start_uops < 59 * 30)
-      fail($sformatf("one thread renamed %0d uops in 300 cycles", n_uops - start_uops));
-    $display("throughput 16-uop lines: %0.2f uops a cycle", real'(n_uops - start_uops) / 300.0);
+    if (n_uops - start_uops < BundleWidth * (300 - refused))
+      fail($sformatf("one thread renamed %0d uops in 300 cycles, %0d of them refused for resources",
+                     n_uops - start_uops, refused));
+    $display("throughput 16-uop lines: %0.2f uops a cycle, %0d cycles refused for resources",
+             real'(n_uops - start_uops) / 300.0, refused);
     // Nine-uop lines need bundles across a line boundary
     line_len_min = 9;
     line_len_max = 9;
