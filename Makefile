@@ -161,17 +161,20 @@ else
 endif
 TESTS := $(strip $(UNIT_TESTS) $(TOP_TESTS) $(EXTRA_TESTS))
 
-# Scheduling. The top-level model is built once, ahead of the suites that
-# share it. The unit testbenches run in a lane of their own, UNIT_JOBS at a
-# time, at the suites' priority, because at a lower one the instrumented
-# builds of the coverage run starved behind the suites and timed out. The
-# longest tests start first.
+# Scheduling. Each top-level model is built once, ahead of the suites that
+# share it. With COVERAGE=1 the suites of PLAIN_SUITES run on the plain model
+# and the others on the instrumented one. The unit testbenches run in a lane of
+# their own, UNIT_JOBS at a time, at the suites' priority, because at a lower
+# one the instrumented builds of the coverage run starved behind the suites and
+# timed out. The longest tests start first.
 UNIT_JOBS ?= 4
 FIRST_TESTS := $(TOP_LONG_SUITES) test-rename_tb test-dsc_rat test-sched_tb test-dsc_sched
 LANE_TESTS := $(UNIT_TESTS) $(EXTRA_TESTS)
 MODEL_TESTS := $(filter-out $(HARNESS_SUITES) $(LANE_TESTS),$(TESTS))
+PLAIN_RUNS := $(if $(filter 1,$(COVERAGE)),$(filter $(PLAIN_SUITES),$(MODEL_TESTS)))
 in_order = $(foreach name,$(FIRST_TESTS),$(filter $(name),$(1))) $(filter-out $(FIRST_TESTS),$(1))
 result_files = $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(call in_order,$(1))))
+model_flag = $(if $(filter $(1),$(PLAIN_RUNS)),0,$(if $(filter 1,$(COVERAGE)),1,0))
 
 TEST_RESULTS := $(call result_files,$(MODEL_TESTS)) \
   $(if $(strip $(LANE_TESTS)),$(TEST_DIR)/unit.lane) \
@@ -180,21 +183,22 @@ TEST_RESULTS := $(call result_files,$(MODEL_TESTS)) \
 test: FORCE
 	@rm -rf $(TEST_DIR) $(if $(filter 1,$(COVERAGE)),$(COVERAGE_DATA))
 	@mkdir -p $(TEST_DIR) $(if $(filter 1,$(COVERAGE)),$(COVERAGE_DATA)/unit $(COVERAGE_DATA)/top)
-	@echo "Tests of $(VARIANT): $(words $(TESTS))$(if $(filter 1,$(COVERAGE)), with coverage)"
+	@echo "Tests of $(VARIANT): $(words $(TESTS))$(if $(filter 1,$(COVERAGE)), with coverage$(if $(PLAIN_RUNS), but for $(words $(PLAIN_RUNS)) suites on the plain model))"
 	@$(if $(strip $(TESTS)),$(MAKE) --no-print-directory $(TEST_RESULTS),true)
 	@status=0; scripts/test_summary.sh $(TEST_DIR) $(KNOWN_ISSUES) $(TESTS) || status=1; \
 	  $(if $(filter 1,$(COVERAGE)),echo "$(TESTS)" > $(COVERAGE_DATA)/tests.done;) exit $$status
 
-# A model that fails to build fails each of its suites, which try again
-$(TEST_DIR)/model.built:
+# A model that fails to build fails each of its suites, which try again.
+# model-1 is the instrumented model and model-0 the plain one.
+$(TEST_DIR)/model-%.built:
 	@start=$$(date +%s); \
-	timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory top-locked-build > $(TEST_DIR)/model.log 2>&1; \
+	timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory top-locked-build COVERAGE=$* > $(TEST_DIR)/model-$*.log 2>&1; \
 	status=$$?; seconds=$$(( $$(date +%s) - start )); \
 	if [ $$status -eq 0 ]; then note="built"; else note="not built, exit $$status"; fi; \
-	printf 'model %-40s %5d s  %s\n' "$(TOP_BIN)" "$$seconds" "$$note"
+	printf 'model %-40s %5d s  %s\n' "obj_$(VARIANT)$(if $(filter 1,$*),_coverage)/Vdsc_top" "$$seconds" "$$note"
 	@touch $@
 
-$(addprefix $(TEST_DIR)/,$(addsuffix .result,$(MODEL_TESTS))): | $(TEST_DIR)/model.built
+$(foreach test,$(MODEL_TESTS),$(eval $(TEST_DIR)/$(test).result: | $(TEST_DIR)/model-$(call model_flag,$(test)).built))
 
 $(TEST_DIR)/unit.lane: FORCE
 	@$(MAKE) --no-print-directory -j $(UNIT_JOBS) $(call result_files,$(LANE_TESTS))
@@ -203,7 +207,8 @@ $(TEST_DIR)/unit.lane: FORCE
 $(TEST_DIR)/%.result: FORCE
 	@mkdir -p $(@D)
 	@start=$$(date +%s); \
-	timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory $* > $(TEST_DIR)/$*.log 2>&1; \
+	timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory $* $(if $(filter $*,$(PLAIN_RUNS)),COVERAGE=0) \
+	  > $(TEST_DIR)/$*.log 2>&1; \
 	status=$$?; seconds=$$(( $$(date +%s) - start )); \
 	if [ $$status -eq 0 ]; then result=PASS; note=""; \
 	elif [ $$status -eq 124 ]; then result=FAIL; note="time-out after $(TEST_TIMEOUT) s"; \

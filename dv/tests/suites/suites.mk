@@ -233,6 +233,12 @@ $(eval $(call top_suite,cancel-squash,--t0 $(P)/shadow-150.elf --t1 $(P)/qsort.e
 # Registration
 # -----------------------------------------------------------------------------
 
+# The lite build's suites run on its plain model in an instrumented test run,
+# all but the reset suites, whose cover points must be reached in both builds
+ifeq ($(VARIANT),lite)
+  PLAIN_SUITES := $(filter-out top-reset-rst top-reset-rst-2 top-reset-preset,$(TOP_SUITES))
+endif
+
 # The harness checks itself against an in-order stand-in engine in any case.
 # The top-level suites need the design, so without dsc_top they fail as one.
 .PHONY: harness-ports harness-neighborhood top-level-missing
