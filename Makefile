@@ -191,11 +191,13 @@ test: FORCE
 # A model that fails to build fails each of its suites, which try again.
 # model-1 is the instrumented model and model-0 the plain one.
 $(TEST_DIR)/model-%.built:
-	@start=$$(date +%s); \
-	timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory top-locked-build COVERAGE=$* > $(TEST_DIR)/model-$*.log 2>&1; \
-	status=$$?; seconds=$$(( $$(date +%s) - start )); \
+	@start=$$(date +%s); TIMEFORMAT='%U %S'; \
+	{ time timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory top-locked-build COVERAGE=$* \
+	  > $(TEST_DIR)/model-$*.log 2>&1; } 2> $(TEST_DIR)/model-$*.cpu; \
+	status=$$?; seconds=$$(( $$(date +%s) - start )); cpu=$(call cpu_seconds,$(TEST_DIR)/model-$*.cpu); \
 	if [ $$status -eq 0 ]; then note="built"; else note="not built, exit $$status"; fi; \
-	printf 'model %-40s %5d s  %s\n' "obj_$(VARIANT)$(if $(filter 1,$*),_coverage)/Vdsc_top" "$$seconds" "$$note"
+	printf 'model %-40s %5d s %6d CPU s  %s\n' "obj_$(VARIANT)$(if $(filter 1,$*),_coverage)/Vdsc_top" \
+	  "$$seconds" "$$cpu" "$$note"
 	@touch $@
 
 $(foreach test,$(MODEL_TESTS),$(eval $(TEST_DIR)/$(test).result: | $(TEST_DIR)/model-$(call model_flag,$(test)).built))
@@ -203,18 +205,21 @@ $(foreach test,$(MODEL_TESTS),$(eval $(TEST_DIR)/$(test).result: | $(TEST_DIR)/m
 $(TEST_DIR)/unit.lane: FORCE
 	@$(MAKE) --no-print-directory -j $(UNIT_JOBS) $(call result_files,$(LANE_TESTS))
 
-# A test that times out or fails to build fails
+# A test that times out or fails to build fails. The CPU time is that of the
+# test and every process that it waited for.
+cpu_seconds = $$(awk '{ printf "%d", $$1 + $$2 + 0.5 }' $(1))
+
 $(TEST_DIR)/%.result: FORCE
 	@mkdir -p $(@D)
-	@start=$$(date +%s); \
-	timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory $* $(if $(filter $*,$(PLAIN_RUNS)),COVERAGE=0) \
-	  > $(TEST_DIR)/$*.log 2>&1; \
-	status=$$?; seconds=$$(( $$(date +%s) - start )); \
+	@start=$$(date +%s); TIMEFORMAT='%U %S'; \
+	{ time timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory $* $(if $(filter $*,$(PLAIN_RUNS)),COVERAGE=0) \
+	  > $(TEST_DIR)/$*.log 2>&1; } 2> $(TEST_DIR)/$*.cpu; \
+	status=$$?; seconds=$$(( $$(date +%s) - start )); cpu=$(call cpu_seconds,$(TEST_DIR)/$*.cpu); \
 	if [ $$status -eq 0 ]; then result=PASS; note=""; \
 	elif [ $$status -eq 124 ]; then result=FAIL; note="time-out after $(TEST_TIMEOUT) s"; \
 	else result=FAIL; note="exit $$status"; fi; \
 	echo "$$result" > $@; \
-	printf '%-5s %-40s %5d s  %s\n' "$$result" "$*" "$$seconds" "$$note"
+	printf '%-5s %-40s %5d s %6d CPU s  %s\n' "$$result" "$*" "$$seconds" "$$cpu" "$$note"
 
 # =============================================================================
 # Coverage
