@@ -71,12 +71,13 @@ run_one() {
     awk -v n="$line" -v text="$indent$new" 'NR == n { print text; next } { print }' \
       "$copy/$file" > "$copy/$file.mutant" && mv "$copy/$file.mutant" "$copy/$file"
 
-    # A build error or a time-out kills nothing
+    # A build error or a time-out kills nothing. The test runs on the build
+    # just made, which it would otherwise make again.
     local build=build-${test#test-}
     if ! make -C "$copy" --no-print-directory VARIANT="$variant" "$build" > "$log" 2>&1; then
       verdict="NO-BUILD"
     else
-      timeout "$timeout_s" make -C "$copy" --no-print-directory VARIANT="$variant" "$test" >> "$log" 2>&1
+      timeout "$timeout_s" make -C "$copy" --no-print-directory VARIANT="$variant" -o "$build" "$test" >> "$log" 2>&1
       case $? in
         0) verdict=$(prove_equivalent "$id" "$file" "$copy") ;;
         124) verdict="TIME-OUT" ;;
