@@ -22,8 +22,8 @@ P := prog
 TOP_SUITES :=
 
 # the longest suites, longest first
-TOP_LONG_SUITES := top-corner-simultaneous-walk top-recovery-long-1 top-recovery-walk top-branchy \
-                   top-recovery-long-2 top-replay-throttle top-caps top-replay-chase top-recovery-random-9 \
+TOP_LONG_SUITES := top-corner-simultaneous-walk top-branchy top-recovery-walk top-recovery-long-2 \
+                   top-recovery-long-1 top-replay-throttle top-caps top-replay-chase top-recovery-random-9 \
                    top-replay-branch top-cancel-squash top-replay-shadow
 
 # -----------------------------------------------------------------------------
