@@ -227,12 +227,13 @@ top-build: $(TOP_BIN) top-shared-build
 
 top-shared-build: $(TOP_ELFS) $(SPIKE) $(HARNESS_BUILD)/test_ports $(HARNESS_BUILD)/test_neighborhood
 
-# The model has a lock of its own, so that the two builds' models can build
-# side by side while the parts that they share build once
+# Each model has a lock of its own, so that the plain and instrumented models
+# of both builds can build side by side while the parts that they share build
+# once, and the suites of a built model never wait for another model
 top-locked-build:
 	@mkdir -p $(HARNESS_BUILD)
 	flock $(HARNESS_LOCK) $(MAKE) --no-print-directory top-shared-build
-	flock $(HARNESS_BUILD)/.model-$(VARIANT).lock $(MAKE) --no-print-directory $(TOP_BIN)
+	flock $(HARNESS_BUILD)/.$(TOP_OBJ).lock $(MAKE) --no-print-directory $(TOP_BIN)
 
 # Port packing against the package, without the design
 $(HARNESS_BUILD)/test_ports: $(HARNESS_DIR)/tests/test_ports.cpp $(HARNESS_DIR)/engine_ports.cpp \
