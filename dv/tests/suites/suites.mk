@@ -233,10 +233,15 @@ $(eval $(call top_suite,cancel-squash,--t0 $(P)/shadow-150.elf --t1 $(P)/qsort.e
 # Registration
 # -----------------------------------------------------------------------------
 
-# The lite build's suites run on its plain model in an instrumented test run,
-# all but the reset suites, whose cover points must be reached in both builds
+# Suites that run on the plain model in an instrumented test run. In the lite
+# build these are all but the reset suites, whose cover points must be reached
+# in both builds. In the smt2 build they are the long suites but branchy, as
+# no line, branch or cover point was reached by them alone once branchy, the
+# shortest to reach c_walk_start, stays instrumented.
 ifeq ($(VARIANT),lite)
   PLAIN_SUITES := $(filter-out top-reset-rst top-reset-rst-2 top-reset-preset,$(TOP_SUITES))
+else
+  PLAIN_SUITES := $(filter-out top-branchy,$(TOP_LONG_SUITES))
 endif
 
 # The harness checks itself against an in-order stand-in engine in any case.
