@@ -566,24 +566,28 @@ missed target and every feature not yet built.
 =========================
 
 ``.ci/run`` installs what the tests use, then runs lint and elab of both
-builds, the tests of both builds with coverage, the coverage report, the
-proofs where the Makefile has a ``formal`` target, and the mutants. A step
-counts the ``PASS``
-and ``FAIL`` lines it prints, or the closing count of ``make test``, and a step
-that exits with an error but counts no failure adds one. The tests of the two
-builds run side by side as two ``make test`` runs, so that each uses the cores
-that the other leaves idle. Their logs are shown and counted one after the
-other once both have ended.
+builds, the tests of both builds with coverage, the proofs, the mutants and
+the coverage report. A step counts the ``PASS`` and ``FAIL`` lines it prints,
+or the closing count of ``make test``, and a step that exits with an error but
+counts no failure adds one. The tests of the two builds and the proofs start
+in the background while lint and elab run in front, and the mutants start
+once lint and elab have ended, so that each step uses the cores that the
+others leave idle. Their logs are shown and counted one after the other once
+all have ended, and the coverage report runs last.
 
-Within ``make test`` the top-level model is built once, before the suites that
-share it start. Each build's model has a lock of its own, so the two models
-can compile at the same time. The unit testbenches run in a lane of their own,
-``UNIT_JOBS`` (4) at a time, at the same priority as the suites. At nice 10
-the instrumented builds of the coverage run starved behind the suites, and
-test-rename_tb and test-dsc_disp timed out after 1,800 s in a run of
-``.ci/run``. The suites of ``TOP_LONG_SUITES`` and ``test-rename_tb`` start
-first. A test fails as timed out after ``TEST_TIMEOUT`` (3,600 s), and a
-top-level run fails at 1,000,000 cycles.
+Within ``make test`` each top-level model is built once, before the suites
+that share it start. With ``COVERAGE=1`` the suites of ``PLAIN_SUITES`` run on
+the plain model and the others on the instrumented one (section 8.5). Each
+model has a lock of its own, so the models of both builds can compile at the
+same time, and the suites of a built model do not wait for the others. The
+unit testbenches run in a lane of their own, ``UNIT_JOBS`` (4) at a time, at
+the same priority as the suites. At nice 10 the instrumented builds of the
+coverage run starved behind the suites, and test-rename_tb and test-dsc_disp
+timed out after 1,800 s in a run of ``.ci/run``. The suites of
+``TOP_LONG_SUITES``, longest first, and ``test-rename_tb`` start first. A test
+fails as timed out after ``TEST_TIMEOUT`` (3,600 s), and a top-level run fails
+at 1,000,000 cycles. Each test and model build prints its wall time and its
+CPU time, which counts every process that it waited for.
 
 8.1 Step Times
 --------------
@@ -621,10 +625,99 @@ mutants             339  After the tests; builds its copies without the
                          instrumented objects of the test steps
 ===========  ==========  ====================================================
 
-The aim of half an hour is missed by 1,164 s, and the miss is listed in the
-known issues (ci-time). The two instrumented model builds take about 850 s
-each at the start, beside the unit lane and the proofs, and the suites of both
-builds then fill the cores for about 1,700 s.
+In that rehearsal the two instrumented model builds took about 850 s each at
+the start, beside the unit lane and the proofs, the suites of both builds then
+filled the cores for about 1,700 s, and the mutants took 339 s after them. The
+last run of ``.ci/run`` on the CI machine took 2,107 s and passed. The aim is
+half an hour (1,800 s), and the run is planned for about 1,500 s to leave room
+for later RTL and proofs. The flow was then changed as follows.
+
+* The lite build's suites run on its plain model, and only its three reset
+  suites on the instrumented one (section 8.5).
+* The long smt2 suites but branchy run on the plain smt2 model (section 8.5).
+* Each model has a lock of its own. With one lock for a build, the lite
+  suites on the plain model waited for the instrumented lite model.
+* The mutants start beside the tests once lint and elab have ended, and each
+  mutant's test runs on the build just made instead of making it again.
+* The long suites start in the order of their measured CPU time.
+
+The work of the run was then measured part by part on the shared machine, at
+loads of up to 21 on 8 cores, at nice 5 and with at most three jobs at a time.
+The wall times of these runs say nothing about CI, so only CPU times are given,
+and a load of this kind makes them larger than on an idle machine (section
+8.2). The models were built without ccache in eight groups, as in CI, but for
+the instrumented lite model, which ``make test`` built with ccache, and the
+smt2 plain model, whose build was stopped and which keeps its figure of
+section 8.3. The test runs used ccache, which can have shortened the unit
+testbench builds, and the mutants ran without it. The results are given in the following table.
+
+=================================  ==========================================  =======
+Work                               Measured by                                 CPU (s)
+=================================  ==========================================  =======
+Shared harness build               ``make top-shared-build``                        36
+Lint and elab of both builds       ``make lint``, ``make elab``, one job each      114
+smt2 plain model                   Section 8.3, eight jobs                         425
+smt2 instrumented model            ``make obj_smt2_coverage/Vdsc_top``             477
+lite plain model                   ``make obj_lite/Vdsc_top``                      320
+lite instrumented model            ``make test VARIANT=lite COVERAGE=1``           561
+Unit testbenches, 21 tests         ``make test VARIANT=smt2 COVERAGE=1``         1,636
+Harness tests, 8                   ``make test VARIANT=smt2 COVERAGE=1``            91
+smt2 suites, 50 instrumented       ``make test VARIANT=smt2 COVERAGE=1``         2,332
+smt2 long suites, 11 plain         Estimated from the same run                   1,212
+lite suites, 39 plain              ``make test VARIANT=lite COVERAGE=1``         2,263
+lite reset suites, 3 instrumented  ``make test VARIANT=lite COVERAGE=1``           167
+Mutants, 30                        ``dv/mutants/run.sh``, scaled                 2,334
+Proofs, 6                          ``make formal`` (section 10.4)                  375
+Total                                                                           12,343
+=================================  ==========================================  =======
+
+The smt2 suites of the table ran instrumented, all 61 of them, and took
+4,041 CPU seconds. The eleven long suites that now run plain took 1,964 of
+them, and their plain time is that divided by 1.62, the cost of coverage in
+section 8.5. The lite suites on the plain model took 2,263 CPU seconds, against
+3,045 for the same suites instrumented in the smt2 build. The mutant figure is one mutant of each of the eleven units, run one at a time
+by ``dv/mutants/run.sh`` on a table of one row, 863 CPU seconds in all, scaled
+by each unit's rows of the table. A mutant takes from 30 CPU seconds (dsc_pm)
+to 161 (dsc_rat), nearly all of it in the build of its copy. The dsc_rat
+testbench built at -O0 took 108 CPU seconds, but its three seeds then took 106
+against 34 with coverage at -O1 (section 8.6), so a mutant caught late would
+lose the saving, and the unit levels were kept. The proofs were not run again
+and keep the figure of the rehearsal.
+
+The expected step times were derived from these figures by sharing the 8
+cores evenly among the running processes. Each part runs as many processes as
+its jobs allow (eight for a model compile, two for a unit testbench build or a
+mutant, one for a suite or a proof), in the order in which ``.ci/run`` and
+``make test`` start them, and a suite starts once its model is built. The
+results are given in the following table.
+
+===========  =========  =========  ============================================
+Step         Start (s)  End (s)    Note
+===========  =========  =========  ============================================
+install              0         28  As in the rehearsal
+lint-smt2           28         63  In front
+elab-smt2           63         83
+lint-lite           83        159
+elab-lite          159        208
+formal              28      1,020  Six proofs two at a time, beside the tests
+test-smt2           28      1,586  Instrumented model ready at 490 s, plain model at 422 s
+test-lite           50      1,401  Plain model ready at 306 s, instrumented model at 548 s
+mutants            208      1,074  Beside the tests, eight at a time
+coverage         1,586      1,594  Report on the data of both test steps
+===========  =========  =========  ============================================
+
+With the CPU times of the loaded machine the run takes 1,594 s, and 12,343 CPU
+seconds on 8 cores cannot take less than 1,543 s. The rehearsal's CPU times
+were taken under a load of the same kind, and the last run on the CI machine
+took 2,107 s against the rehearsal's 2,964 s. Scaled by that ratio the run
+would take about 1,130 s on the CI machine. These are estimates, and the run
+has not been timed on the CI machine after the changes (known issue ci-time).
+
+The longest chain of the run goes through the shared harness build, the smt2
+plain model and corner-simultaneous-walk, about 420 CPU seconds with the
+model's compile spread over 8 jobs. That is far below the length of the run,
+which is set by its total work. In the estimate the chain ends at 1,336 s,
+and the last instrumented smt2 suites end the run.
 
 8.2 Top-Level Suites
 --------------------
@@ -859,10 +952,11 @@ spare the shared machine another build of the old one.
 ----------------------------
 
 Coverage is collected by the test run itself. ``.ci/run`` passes
-``COVERAGE=1`` to both test steps, which builds each top-level model with line
-and user coverage (``obj_<variant>_coverage``) and the unit testbenches with
-the same options, and every suite and seed writes its own data file. The
-suites are not run a second time. The cost was measured on the smt2 model
+``COVERAGE=1`` to both test steps, which builds the unit testbenches and each
+top-level model with line and user coverage (``obj_<variant>_coverage``), and
+every suite and seed on them writes its own data file. The suites of
+``PLAIN_SUITES`` run on the plain model (``obj_<variant>``) instead and write
+none. No suite runs twice. The cost was measured on the smt2 model
 while other builds loaded the machine (load 30 to 39 on 8 cores), by ``time``
 around the model build without ccache at 3 jobs and around the same runs of
 both models side by side. The results are given in the following table.
@@ -887,6 +981,33 @@ builds, a little under four minutes of wall time on 8 cores if the work
 spreads evenly. In the rehearsal of section 8.1 the instrumented suites ran
 at about half the rate that this estimate assumes, and section 8.1 gives the
 estimate after the suites were shortened further.
+
+Which suites run plain was decided from the per-suite data of the smt2 run of
+section 8.1, in which every suite and unit testbench ran instrumented. Of its
+3,038 lines, branches and cover points, 3,029 were reached, and only two by a
+single data file (bin 5 of cp_trap_position by random-15, and
+c_preset_in_traffic by reset-preset). Without the data of the twelve suites of
+``TOP_LONG_SUITES`` one point was lost, c_walk_start, which only branchy,
+recovery-walk, recovery-long-2 and corner-simultaneous-walk reach. Without the
+same suites but branchy no point was lost, so these eleven run plain. This
+saves about 750 of their 1,964 instrumented CPU seconds for a plain model, and
+the longest suite, corner-simultaneous-walk, falls from 429 CPU seconds to
+about 265. A change that makes one of them the only suite to reach a point
+shows as a miss in ``make coverage``, and the suite then goes back to the
+instrumented model.
+
+In the lite build only the reset cover points, which must be reached in both
+builds, need the build's own data. Its suites run on the plain model but for
+reset-rst, reset-rst-2 and reset-preset, which run instrumented. With every lite suite instrumented the build would take its instrumented
+model (561 CPU seconds), about 1.62 times the 2,263 of the plain suites, and
+the reset suites (167), about 4,390 in all. The split takes the plain model
+(320), the instrumented model, the plain suites and the reset suites, about
+3,310, so it is the cheaper one by about 1,080 CPU seconds (section 8.1).
+The lite build's data of a run with every suite instrumented was not collected
+again in this round, so a point that only a lite suite now run plain reached
+was not looked for point by point. The report on the data that the split
+collects passes, with the same figures for every unit as in the rehearsal,
+where every lite suite ran instrumented (section 9.1).
 
 8.6 Unit Testbench Lane
 -----------------------
@@ -1005,7 +1126,8 @@ rename cover points fall, by the two seeds that no longer run.
 =============
 
 ``make coverage`` reports line and branch coverage of the shipped RTL, merged
-over the unit testbenches and the top-level suites of both builds, and counts
+over the unit testbenches and the instrumented top-level suites of both builds
+(section 8.5), and counts
 the cover points of section 5. It reads the data that the last
 ``make test COVERAGE=1`` of each build left under ``build/coverage/<variant>``,
 and runs that test first for a build that has none. The checkers, the cover
@@ -1033,9 +1155,13 @@ folds to constants, so that none of their points is ever counted.
 9.1 Measured Figures
 --------------------
 
-The figures below were measured by ``make coverage`` in the rehearsal of
-``.ci/run`` of section 8.1, on the data of every unit testbench and every suite
-of both builds' instrumented test steps. The following table gives them.
+The figures below were measured by ``scripts/coverage_report.py``, called as
+``make coverage`` calls it, on the data that ``.ci/run`` now collects: every
+unit testbench and the instrumented smt2 suites of ``make test VARIANT=smt2
+COVERAGE=1``, and the three lite reset suites of ``make top-<suite>
+VARIANT=lite COVERAGE=1`` (section 8.5). The report passed, and gave the same
+figures for every unit as in the rehearsal of section 8.1, where every suite
+of both builds ran instrumented. The following table gives them.
 
 ===========  ============  =====  ============  ========
 Unit         Lines         (%)    Branches      (%)
