@@ -25,8 +25,8 @@ P := prog
 TOP_SUITES :=
 
 # the longest suites, longest first
-TOP_LONG_SUITES := top-corner-simultaneous-walk top-recovery-long-1 top-recovery-walk top-branchy \
-                   top-recovery-long-2 top-replay-throttle top-caps top-replay-chase top-recovery-random-9 \
+TOP_LONG_SUITES := top-corner-simultaneous-walk top-branchy top-recovery-walk top-recovery-long-2 \
+                   top-recovery-long-1 top-replay-throttle top-caps top-replay-chase top-recovery-random-9 \
                    top-replay-branch top-cancel-squash top-replay-shadow
 
 # -----------------------------------------------------------------------------
@@ -248,6 +248,17 @@ endif
 # -----------------------------------------------------------------------------
 # Registration
 # -----------------------------------------------------------------------------
+
+# Suites that run on the plain model in an instrumented test run. In the lite
+# build these are all but the reset suites, whose cover points must be reached
+# in both builds. In the smt2 build they are the long suites but branchy, as
+# no line, branch or cover point was reached by them alone once branchy, the
+# shortest to reach c_walk_start, stays instrumented.
+ifeq ($(VARIANT),lite)
+  PLAIN_SUITES := $(filter-out top-reset-rst top-reset-rst-2 top-reset-preset,$(TOP_SUITES))
+else
+  PLAIN_SUITES := $(filter-out top-branchy,$(TOP_LONG_SUITES))
+endif
 
 # The harness checks itself against an in-order stand-in engine in any case.
 # The top-level suites need the design, so without dsc_top they fail as one.
