@@ -515,6 +515,8 @@ cp_repair_exit                any     A mispredict with a checkpoint at each exi
 c_exhausted                   any     A bundle renamed with no checkpoint free
 c_walk_start                  any     A walk started by a mispredict without a checkpoint
 c_walk_end                    any     A walk that ends
+c_walk_restart                any     A walk that ends in the cycle in which an older
+                                      resolution of its thread starts a new walk
 cp_trap_position              any     A trap at each position 0 to 5 of a commit group
 c_dispatch_meets_broadcast    any     A dispatch in the cycle of a broadcast of one of its
                                       sources

@@ -155,12 +155,16 @@ module dsc_ckpt_chk
     a_walk_port_bound :
     assert property (port_cycles <= 6'(WalkMaxCycles));
 
-    // Rename and commit resume the cycle after the last walk cycle
+    // Rename and commit resume the cycle after the last walk cycle, unless an
+    // older resolution accepted in that cycle starts a new walk
     a_walk_release :
-    assert property (walk_end && walk_thread == thread_t'(t) |=> !pause[t]);
+    assert property (walk_end && walk_thread == thread_t'(t) |=> !pause[t] || walk_request[t]);
 
     c_walk_end :
     cover property (walk_end && walk_thread == thread_t'(t));
+
+    c_walk_restart :
+    cover property (walk_end && walk_thread == thread_t'(t) ##1 walk_request[t]);
 
     c_walk_behind_other :
     cover property (walk_wait[t] && walk_active && walk_thread != thread_t'(t));
