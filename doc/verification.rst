@@ -1406,8 +1406,7 @@ At depth 10 the proof's step 8 took about 4 minutes and its step 9 had not
 ended after 3 minutes at a load average of 15.
 
 The ROB's induction of the age order, rob_ages, rob_group_ages and rob_order,
-is run by ``make formal-age-order`` and kept out of ``make formal`` because of
-its run time (section 10.5, known issue formal-rob).
+runs in ``make formal`` beside the other proofs (section 10.5).
 
 10.5 Scheduler and ROB Proofs
 -----------------------------
@@ -1461,8 +1460,7 @@ assumed the invariants that rob_reuse proves, or was first reduced by Yosys's
 register optimizations.
 
 Their induction is split into the three tasks of the following table, which
-``make formal-age-order`` runs and which are kept out of ``make formal``
-because of their run time. Each assumes the invariants that rob_reuse proves
+``make formal`` runs with the others, the longest first. Each assumes the invariants that rob_reuse proves
 on the same proof top, which is sound because that proof uses none of the
 invariants on ages or the properties of age order. The invariant on the
 entries' ages is proved with the invariant on the group's ages assumed in every
@@ -1471,8 +1469,8 @@ only (the define ``DSC_ROB_AGES``). Both therefore hold by induction over
 cycles: the group's ages of a cycle follow from both invariants in the cycle
 before, and the entries' ages then follow as well. The CPU times were
 measured by each task's own target (``make build/formal/<task>.result``) on
-the shared machine, and ``make formal-age-order`` passed all three in 503 s of
-CPU and 461 s of wall time.
+the shared machine, where the three together passed in 503 s of CPU and 461 s
+of wall time.
 
 ==============  ===========================================  =========  ========
 Task            Asserted, with the invariants assumed        Bound      CPU (s)

@@ -9,28 +9,25 @@ FORMAL_TIMEOUT ?= 1800
 FORMAL_JOBS ?= 2
 FORMAL_TABLE := dv/formal/planted.tsv
 
-# Each entry is proof:job file:task
+# Each entry is proof:job file:task, the longest first. rob_ages,
+# rob_group_ages and rob_order prove the ROB's age order by induction.
 FORMAL_PROOFS := \
-  rename_isolation:dv/formal/rename.sby:isolation \
-  rename_serial:dv/formal/rename.sby:serial \
-  rename_partition:dv/formal/rename.sby:partition \
-  rename_walk:dv/formal/rename.sby:walk \
-  sched_bank:dv/formal/sched_bank.sby:prove \
-  rob:dv/formal/rob.sby:bmc \
-  rob_reuse:dv/formal/rob.sby:reuse
-
-# The ROB's age order by induction, kept out of formal for its run time
-FORMAL_EXTRA := \
   rob_ages:dv/formal/rob.sby:ages \
+  rename_partition:dv/formal/rename.sby:partition \
   rob_group_ages:dv/formal/rob.sby:group_ages \
-  rob_order:dv/formal/rob.sby:order
+  sched_bank:dv/formal/sched_bank.sby:prove \
+  rename_walk:dv/formal/rename.sby:walk \
+  rename_serial:dv/formal/rename.sby:serial \
+  rob_reuse:dv/formal/rob.sby:reuse \
+  rename_isolation:dv/formal/rename.sby:isolation \
+  rob_order:dv/formal/rob.sby:order \
+  rob:dv/formal/rob.sby:bmc
 
 proof_name = $(word 1,$(subst :, ,$(1)))
 proof_job = $(word 2,$(subst :, ,$(1)))
 proof_task = $(word 3,$(subst :, ,$(1)))
 
 FORMAL_RESULTS := $(foreach proof,$(FORMAL_PROOFS),$(FORMAL_DIR)/$(call proof_name,$(proof)).result)
-FORMAL_EXTRA_RESULTS := $(foreach proof,$(FORMAL_EXTRA),$(FORMAL_DIR)/$(call proof_name,$(proof)).result)
 FORMAL_PLANTED := $(addprefix $(FORMAL_DIR)/planted/,$(addsuffix .result, \
   $(shell awk -F'\t' '$$1 ~ /^[a-z]/ && $$1 != "id" { print $$1 }' $(FORMAL_TABLE))))
 
@@ -54,15 +51,11 @@ formal: FORCE
 	@mkdir -p $(FORMAL_DIR)
 	$(call formal_run,$(FORMAL_RESULTS))
 
-formal-age-order: FORCE
-	@mkdir -p $(FORMAL_DIR)
-	$(call formal_run,$(FORMAL_EXTRA_RESULTS))
-
 formal-planted: FORCE
 	@mkdir -p $(FORMAL_DIR)
 	$(call formal_run,$(FORMAL_PLANTED))
 
-$(foreach proof,$(FORMAL_PROOFS) $(FORMAL_EXTRA),$(eval \
+$(foreach proof,$(FORMAL_PROOFS),$(eval \
   $(FORMAL_DIR)/$(call proof_name,$(proof)).result: FORCE ; \
   $$(call formal_result,dv/formal/prove.sh proof $(call proof_name,$(proof)) \
     $(call proof_job,$(proof)) $(call proof_task,$(proof)) $(FORMAL_DIR) $(FORMAL_TIMEOUT))))
