@@ -29,6 +29,7 @@ module dsc_tfill
   localparam int CaptureDepth = 48;
 
   logic     [NumThreads-1:0] head_valid;
+  logic     [NumThreads-1:0] head_valid_next;
   capture_t [NumThreads-1:0] head_entry;
   uop_t     [NumThreads-1:0] head_uop;
   logic     [NumThreads-1:0] head_start;
@@ -78,6 +79,7 @@ module dsc_tfill
         .mispredict_age  (resolve_if.res[t].age),
         .invalidate      (discard),
         .head_valid      (head_valid[t]),
+        .head_valid_next (head_valid_next[t]),
         .head_entry      (head_entry[t]),
         .head_ctx        (head_ctx[t]),
         .head_bad        (head_bad[t]),
@@ -103,6 +105,7 @@ module dsc_tfill
       .invalidate   (flush_if.invalidate),
       .trace_en     (ctrl_if.trace_en),
       .head_valid   (head_valid),
+      .head_valid_next(head_valid_next),
       .head_uop     (head_uop),
       .head_start   (head_start),
       .head_end     (head_end),

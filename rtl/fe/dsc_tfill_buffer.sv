@@ -31,6 +31,7 @@ module dsc_tfill_buffer
 
     // Oldest retired entry, offered while a retired block end lies ahead
     output logic     head_valid,
+    output logic     head_valid_next,
     output capture_t head_entry,
     output ctx_t     head_ctx,
     output logic     head_bad,
@@ -81,15 +82,33 @@ module dsc_tfill_buffer
   logic               skip;
 
   // Entries squashed last cycle come off the pointers this cycle, which keeps
-  // the age compare of every entry off the pointer adders
+  // the age compare of every entry off the pointer adders. They are a run that
+  // ends below the tail, so the run's first entry is the new tail, and the
+  // count is its distance to the tail rather than a population count.
   logic   [Depth-1:0] trim_mask;
+  logic   [Depth-1:0] trim_first;
+  logic               trim_any;
+  index_t             trim_start;
   count_t             trimmed;
   index_t             tail_now;
   count_t             count_now;
   count_t             unconfirmed_now;
 
-  assign trimmed         = count_t'($countones(trim_mask));
-  assign tail_now        = wrap_sub(tail, trimmed);
+  always_comb begin
+    trim_start = '0;
+    for (int i = 0; i < Depth; i++) begin
+      trim_first[i] = trim_mask[i] && !trim_mask[(i+Depth-1)%Depth];
+      if (trim_first[i]) begin
+        trim_start = trim_start | index_t'(i);
+      end
+    end
+    trim_any = trim_first != '0;
+  end
+
+  // A run over every entry has no first entry and leaves the tail in place
+  assign trimmed = trim_any ? count_t'(wrap_sub(tail, count_t'(trim_start)))
+      : (trim_mask[0] ? count_t'(Depth) : '0);
+  assign tail_now        = trim_any ? trim_start : tail;
   assign count_now       = count - trimmed;
   assign unconfirmed_now = unconfirmed - trimmed;
 
@@ -171,6 +190,7 @@ module dsc_tfill_buffer
   logic   [Depth-1:0] squash;
   logic   [Depth-1:0] marked;
   logic   [Depth-1:0] confirmed;
+  logic   [Depth-1:0] retired;
   count_t             squashed;
 
   always_comb begin
@@ -283,7 +303,7 @@ module dsc_tfill_buffer
   assign cut_lost  = (placed != '0) && (stage_lost || !room) && !skip;
   assign cut_start = group_place && !invalidate && packed_valid[0] && packed_lane[0].block_start;
   assign cut_now   = tail_open && !stage_squash && (cut_lost || cut_start);
-  assign cut_ready = cut_now && (!pending[cut_index] || confirmed[cut_index]);
+  assign cut_ready = cut_now && (!pending[cut_index] || retired[cut_index]);
 
   index_t [BundleWidth-1:0] position;
 
@@ -344,15 +364,19 @@ module dsc_tfill_buffer
   localparam int Steps = CommitWidth + 1;
 
   logic   [CommitWidth-1:0] run;
+  logic   [CommitWidth-1:0] retire_run;
+  logic   [CommitWidth-1:0] confirm_open;
   logic   [      Steps-1:0] run_end;
+  logic   [      Steps-1:0] retire_end;
+  logic                     full_flush;
   logic   [CommitWidth-1:0] end_flag;
   count_t [      Steps-1:0] end_prefix;
   index_t [      Steps-1:0] confirm_step;
 
   always_comb begin
     logic open;
-    open      = 1'b1;
-    confirmed = '0;
+    open    = 1'b1;
+    retired = '0;
     for (int j = 0; j < CommitWidth; j++) begin
       index_t idx;
       logic   match;
@@ -361,20 +385,35 @@ module dsc_tfill_buffer
       for (int k = 0; k < CommitWidth; k++) begin
         match = match || (commit_valid[k] && (commit_rob_id[k] == entry[idx].uop.rob_id));
       end
-      open   = open && match && (count_t'(j) < unconfirmed_now) && !(flush_valid && flush_all);
-      run[j] = open;
+
+      // The unconfirmed entries from the confirm pointer on are exactly the
+      // pending ones, and a trimmed entry is no longer pending, so its pending
+      // bit stands for the trimmed count here
+      confirm_open[j] = pending[idx];
+      open            = open && match && confirm_open[j];
+      retire_run[j]   = open;
       if (open) begin
-        confirmed[idx] = 1'b1;
+        retired[idx] = 1'b1;
       end
     end
   end
 
+  // A full flush wins over the retirements of its cycle. It is applied after
+  // the run because it arrives late, and the ready count, which the head flag
+  // follows, takes the run without it and the held count under it.
+  assign full_flush = flush_valid && flush_all;
+  assign run        = full_flush ? '0 : retire_run;
+  assign confirmed  = full_flush ? '0 : retired;
+
   // Run length, one-hot
-  assign run_end[0] = !run[0];
+  assign run_end[0]    = !run[0];
+  assign retire_end[0] = !retire_run[0];
   for (genvar j = 1; j < CommitWidth; j++) begin : g_run_end
-    assign run_end[j] = run[j-1] && !run[j];
+    assign run_end[j]    = run[j-1] && !run[j];
+    assign retire_end[j] = retire_run[j-1] && !retire_run[j];
   end
-  assign run_end[CommitWidth] = run[CommitWidth-1];
+  assign run_end[CommitWidth]    = run[CommitWidth-1];
+  assign retire_end[CommitWidth] = retire_run[CommitWidth-1];
 
   // Block ends and pointer of each run length
   always_comb begin
@@ -424,12 +463,28 @@ module dsc_tfill_buffer
       if (run_end[j]) begin
         unconfirmed_kept  = unconfirmed_kept | (unconfirmed_now - count_t'(j));
         unconfirmed_grown = unconfirmed_grown | (unconfirmed_now + placed_count - count_t'(j));
-        blocks_next       = blocks_next | (blocks_held + end_prefix[j]);
-        blocks_cut        = blocks_cut | (blocks_held + end_prefix[j] + count_t'(1));
         confirm_next      = confirm_next | confirm_step[j];
+      end
+      if (retire_end[j]) begin
+        blocks_next = blocks_next | (blocks_held + end_prefix[j]);
+        blocks_cut  = blocks_cut | (blocks_held + end_prefix[j] + count_t'(1));
       end
     end
   end
+
+  // The head is valid while a ready block end lies among the retired entries.
+  // The flag is registered with the count, which keeps the count's compare
+  // off the encoder's thread pick.
+  // The flag is formed from the count's terms, because the sum is not needed
+  // to tell it from zero
+  count_t ready_next;
+  logic   blocks_left;
+
+  assign ready_next      = full_flush ? blocks_held : (cut_ready ? blocks_cut : blocks_next);
+  assign blocks_left     = (ready_blocks > count_t'(1))
+      || ((ready_blocks == count_t'(1)) && !(pop && head_entry.block_end));
+  assign head_valid_next = !invalidate
+      && (blocks_left || (!full_flush && (cut_ready || ((end_flag & retire_run) != '0))));
 
   always_ff @(posedge clk) begin
     if (!rst_n || invalidate) begin
@@ -442,6 +497,7 @@ module dsc_tfill_buffer
       count        <= '0;
       unconfirmed  <= '0;
       ready_blocks <= '0;
+      head_valid   <= 1'b0;
       trim_mask    <= '0;
       skip         <= 1'b1;
       starved      <= 1'b0;
@@ -458,7 +514,8 @@ module dsc_tfill_buffer
       count <= group_write ? count_base + placed_count : count_base;
       unconfirmed <= group_write ? unconfirmed_grown : unconfirmed_kept;
       trim_mask <= squash;
-      ready_blocks <= cut_ready ? blocks_cut : blocks_next;
+      ready_blocks <= ready_next;
+      head_valid   <= head_valid_next;
       if (flush_valid || mispredict_valid || (keep != '0 && (stage_lost || overflow))) begin
         skip <= 1'b1;
       end else if (started) begin
@@ -495,9 +552,6 @@ module dsc_tfill_buffer
     end
   end
 
-  // A ready block end lies among the retired entries, so the count of
-  // retired entries need not be compared here
-  assign head_valid = ready_blocks != '0;
   always_comb begin
     head_entry           = head_slot.uop;
     head_entry.block_end = head_slot.uop.block_end || cut[head];

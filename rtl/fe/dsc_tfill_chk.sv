@@ -29,6 +29,14 @@ module dsc_tfill_chk
     input logic   [NumThreads-1:0][5:0] kept,
     input logic   [NumThreads-1:0][5:0] head,
     input logic   [NumThreads-1:0][5:0] tail,
+    input logic   [NumThreads-1:0][5:0] unconfirmed_now,
+    input logic   [NumThreads-1:0][5:0] trimmed,
+    input logic   [NumThreads-1:0][Depth-1:0] trim_mask,
+    input logic   [NumThreads-1:0][CommitWidth-1:0] confirm_open,
+    input logic                         busy,
+    input thread_t                      current,
+    input thread_t                      last_thread,
+    input thread_t                      chosen,
     input logic                         quiet
 );
 
@@ -63,6 +71,11 @@ module dsc_tfill_chk
   a_disabled_drops :
   assert property (!trace_en |=> !fill_valid && !notice_valid);
 
+  // The thread registered a cycle ahead is the one the heads of this cycle pick
+  a_chosen :
+  assert property (chosen == (busy ? current
+      : ((head_valid[0] && head_valid[1]) ? !last_thread : head_valid[1])));
+
   // ===========================================================================
   // Capture buffers
   // ===========================================================================
@@ -76,6 +89,18 @@ module dsc_tfill_chk
     assert property (ready_blocks[t] <= count[t] - unconfirmed[t]);
     a_pointers :
     assert property (((32'(head[t]) + 32'(count[t])) % Depth) == 32'(tail[t]));
+    a_head_valid :
+    assert property (head_valid[t] == (ready_blocks[t] != '0));
+
+    // The trimmed run is counted from its first entry
+    a_trim_count :
+    assert property (trimmed[t] == 6'($countones(trim_mask[t])));
+
+    // The confirm run reads the pending bits in place of the trimmed count
+    for (genvar j = 0; j < CommitWidth; j++) begin : g_open
+      a_confirm_open :
+      assert property (confirm_open[t][j] == (6'(j) < unconfirmed_now[t]));
+    end
 
     // Captured uops are younger than every held one, so a squash takes them all
     a_squash_order :
@@ -132,6 +157,14 @@ bind dsc_tfill dsc_tfill_chk #(
     .kept({g_buffer[1].u_buffer.kept, g_buffer[0].u_buffer.kept}),
     .head({g_buffer[1].u_buffer.head, g_buffer[0].u_buffer.head}),
     .tail({g_buffer[1].u_buffer.tail, g_buffer[0].u_buffer.tail}),
+    .unconfirmed_now({g_buffer[1].u_buffer.unconfirmed_now, g_buffer[0].u_buffer.unconfirmed_now}),
+    .confirm_open({g_buffer[1].u_buffer.confirm_open, g_buffer[0].u_buffer.confirm_open}),
+    .trimmed({g_buffer[1].u_buffer.trimmed, g_buffer[0].u_buffer.trimmed}),
+    .trim_mask({g_buffer[1].u_buffer.trim_mask, g_buffer[0].u_buffer.trim_mask}),
+    .busy(u_encode.busy),
+    .current(u_encode.current),
+    .last_thread(u_encode.last_thread),
+    .chosen(u_encode.chosen),
     .quiet        (!capture_if.valid && (commit_if.valid == '0) && (flush_if.valid == '0)
         && (resolve_if.valid == '0) && !flush_if.invalidate && ctrl_if.trace_en
         && !g_buffer[0].u_buffer.stage_valid && !g_buffer[1].u_buffer.stage_valid

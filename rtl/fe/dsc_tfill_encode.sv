@@ -13,6 +13,7 @@ module dsc_tfill_encode
 
     // Oldest retired entry of each thread
     input  logic [NumThreads-1:0] head_valid,
+    input  logic [NumThreads-1:0] head_valid_next,
     input  uop_t [NumThreads-1:0] head_uop,
     input  logic [NumThreads-1:0] head_start,
     input  logic [NumThreads-1:0] head_end,
@@ -87,12 +88,15 @@ module dsc_tfill_encode
   ctx_t                        entry_ctx;
   logic                        entry_bad;
 
-  always_comb begin
-    chosen = current;
-    if (!busy) begin
-      chosen = (head_valid[0] && head_valid[1]) ? !last_thread : head_valid[1];
+  // The thread is picked a cycle ahead from the next state of the heads and
+  // of the encoder, because its select fans out into the whole slot encode
+  function automatic thread_t pick(logic is_busy, thread_t held, thread_t last,
+                                   logic [NumThreads-1:0] valid);
+    if (is_busy) begin
+      return held;
     end
-  end
+    return (valid[0] && valid[1]) ? !last : valid[1];
+  endfunction
 
   assign step        = enable && trace_en && !installing && head_valid[chosen] && !invalidate;
   assign entry_uop   = head_uop[chosen];
@@ -268,6 +272,42 @@ module dsc_tfill_encode
     end
   end
 
+  logic    busy_next;
+  logic    building_next;
+  logic    installing_next;
+  logic    dropped_next;
+  thread_t current_next;
+  thread_t last_thread_next;
+
+  always_comb begin
+    busy_next        = busy;
+    building_next    = building;
+    installing_next  = installing;
+    dropped_next     = dropped;
+    current_next     = current;
+    last_thread_next = last_thread;
+    if (invalidate || !trace_en) begin
+      // The trace cache drops a claimed way in the same cycle
+      busy_next       = 1'b0;
+      building_next   = 1'b0;
+      installing_next = 1'b0;
+      dropped_next    = 1'b0;
+    end else if (step) begin
+      current_next = chosen;
+      if (!busy) begin
+        last_thread_next = chosen;
+      end
+      if (in_block) begin
+        dropped_next = (dropped && !fresh) || violation;
+      end
+      busy_next       = !entry_end;
+      building_next   = in_block && !entry_end;
+      installing_next = finish;
+    end else if (installing && fill_if.ready) begin
+      installing_next = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy        <= 1'b0;
@@ -276,32 +316,15 @@ module dsc_tfill_encode
       dropped     <= 1'b0;
       current     <= '0;
       last_thread <= '0;
-    end else if (invalidate) begin
-      busy       <= 1'b0;
-      building   <= 1'b0;
-      installing <= 1'b0;
-      dropped    <= 1'b0;
-    end else if (!trace_en) begin
-      // The trace cache drops a claimed way in the same cycle
-      busy       <= 1'b0;
-      building   <= 1'b0;
-      installing <= 1'b0;
-      dropped    <= 1'b0;
+      chosen      <= '0;
     end else begin
-      if (step) begin
-        current <= chosen;
-        if (!busy) begin
-          last_thread <= chosen;
-        end
-        if (in_block) begin
-          dropped <= (dropped && !fresh) || violation;
-        end
-        busy       <= !entry_end;
-        building   <= in_block && !entry_end;
-        installing <= finish;
-      end else if (installing && fill_if.ready) begin
-        installing <= 1'b0;
-      end
+      busy        <= busy_next;
+      building    <= building_next;
+      installing  <= installing_next;
+      dropped     <= dropped_next;
+      current     <= current_next;
+      last_thread <= last_thread_next;
+      chosen      <= pick(busy_next, current_next, last_thread_next, head_valid_next);
     end
   end
 
