@@ -9,8 +9,9 @@ interface dsc_resolve_if;
   logic [NumThreads-1:0]       valid;
   resolve_t [NumThreads-1:0]   res;
 
-  // Filtered lane of cycle 0, for thread-wide front-end actions and for the
-  // squash terms that the ROB registers beside the boundary register
+  // Filtered lane of cycle 0, for thread-wide front-end actions, for the
+  // squash terms that the ROB registers beside the boundary register and for
+  // the checkpoint's repair select
   logic [NumThreads-1:0]       early_valid;
   resolve_t [NumThreads-1:0]   early_res;
 
@@ -24,6 +25,12 @@ interface dsc_resolve_if;
   modport listen(
       input valid,
       input res
+  );
+
+  modport repair(
+      input valid,
+      input res,
+      input early_res
   );
 
   modport rob(

@@ -10,7 +10,7 @@ module dsc_ckpt
           dsc_bundle_if.rename  bundle,
           dsc_ckpt_if.ckpt      ckpt,
           dsc_head_if.ckpt      heads,
-          dsc_resolve_if.listen resolve,
+          dsc_resolve_if.repair resolve,
           dsc_flush_if.unit     flush,
           dsc_walk_if.ckpt      walk,
           dsc_event_if.ckpt     events
@@ -71,7 +71,8 @@ module dsc_ckpt
   heads_t [NumThreads-1:0][CkptsPerThread-1:0] run_heads_q;
   logic [NumThreads-1:0][CkptsPerThread-1:0][TraceExits-1:0] seen_q;
 
-  // Two slots merged into one register, for the checker
+  // Two slots of the registered repair merged into one register, for the
+  // checker
   logic [NumThreads-1:0] merge_overlap;
 
   // Repair and walk requests of cycle 1, per thread
@@ -678,19 +679,27 @@ module dsc_ckpt
 
   // A trace checkpoint's map takes, for each register, the slot at or before
   // the exit whose last-writer bit for that exit is set, and its heads are
-  // those formed for the exit
+  // those formed for the exit. The entry and the slots are selected by the
+  // lane of cycle 0 and registered, so the repair of cycle 1 only chooses
+  // between them and a walk's start. The entry read is the same in both
+  // cycles, because no record of an exit is written after its uop has left R3.
+  map_t   [NumThreads-1:0] repair_map_q;
+  heads_t [NumThreads-1:0] repair_heads_q;
+
   for (genvar t = 0; t < NumThreads; t++) begin : g_repair
     ckpt_id_t entry;
     logic [1:0] exit_index;
 
-    assign entry      = resolve.res[t].ckpt.id;
-    assign exit_index = resolve.res[t].ckpt.exit;
+    assign entry      = resolve.early_res[t].ckpt.id;
+    assign exit_index = resolve.early_res[t].ckpt.exit;
 
     // At most one slot is the last writer of a register at an exit, so the
     // slots are merged by an OR without priority
     logic [NumArchRegs-1:0] merge_hit;
     logic [NumArchRegs-1:0] merge_again;
     map_t merge_tag;
+    map_t repair_map;
+    heads_t repair_heads;
 
     always_comb begin
       merge_hit   = '0;
@@ -709,30 +718,39 @@ module dsc_ckpt
       end
     end
 
-    assign merge_overlap[t] = trace_q[t][entry] && (merge_again != '0);
+    always_comb begin
+      repair_map   = map_q[t][entry];
+      repair_heads = heads_q[t][entry];
+      if (trace_q[t][entry]) begin
+        for (int r = 0; r < NumArchRegs; r++) begin
+          if (merge_hit[r]) begin
+            repair_map[r] = merge_tag[r];
+          end
+        end
+        repair_heads = exit_heads_q[t][entry][exit_index];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      repair_map_q[t]   <= repair_map;
+      repair_heads_q[t] <= repair_heads;
+      merge_overlap[t]  <= trace_q[t][entry] && (merge_again != '0);
+    end
 
     // A walk starts from the architectural map and the commit heads
     always_comb begin
-      ckpt.restore_map[t] = map_q[t][entry];
+      ckpt.restore_map[t] = repair_map_q[t];
       if (walk_request[t]) begin
         ckpt.restore_map[t] = flush.arch_map[t];
-      end else if (trace_q[t][entry]) begin
-        for (int r = 0; r < NumArchRegs; r++) begin
-          if (merge_hit[r]) begin
-            ckpt.restore_map[t][r] = merge_tag[r];
-          end
-        end
       end
     end
 
     always_comb begin
-      heads.restore_head[t] = heads_q[t][entry];
+      heads.restore_head[t] = repair_heads_q[t];
       if (walk_request[t]) begin
         heads.restore_head[t] = walk.commit_head[t];
       end else if (!repair_start[t]) begin
         heads.restore_head[t] = walk_head_next;
-      end else if (trace_q[t][entry]) begin
-        heads.restore_head[t] = exit_heads_q[t][entry][exit_index];
       end
     end
 

@@ -11,7 +11,7 @@ module dsc_rename
           dsc_rename_if.rat     rename,
           dsc_release_if.free   releases,
           dsc_flush_if.unit     flush,
-          dsc_resolve_if.listen resolve,
+          dsc_resolve_if.repair resolve,
           dsc_walk_if.ckpt      walk,
           dsc_avail_if.free     avail,
           dsc_event_if.rat      map_events,

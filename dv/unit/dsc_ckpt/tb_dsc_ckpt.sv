@@ -29,12 +29,18 @@ module tb_dsc_ckpt;
 
   // The unit sees each lane registered, after the filter that drops a
   // resolution squashed by the flush of its own cycle
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
-      resolve.valid[t] <= rst_n && resolve_lane.valid[t] && !(flush.valid[t] && (flush.all[t]
+      resolve.early_valid[t] = rst_n && resolve_lane.valid[t] && !(flush.valid[t] && (flush.all[t]
           || !age_younger(flush.age[t], resolve_lane.res[t].age)));
-      resolve.res[t] <= resolve_lane.res[t];
     end
+  end
+
+  assign resolve.early_res = resolve_lane.res;
+
+  always_ff @(posedge clk) begin
+    resolve.valid <= resolve.early_valid;
+    resolve.res   <= resolve.early_res;
   end
   dsc_flush_if flush ();
   dsc_walk_if walk ();

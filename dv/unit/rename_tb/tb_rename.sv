@@ -44,12 +44,18 @@ module tb_rename;
   );
 
   // Captured lane
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int t = 0; t < NumThreads; t++) begin
-      resolve.valid[t] <= rst_n && dsc_tb_pkg::lane_kept(
+      resolve.early_valid[t] = rst_n && dsc_tb_pkg::lane_kept(
           resolve_lane.valid[t], flush.valid[t], flush.all[t], flush.age[t], resolve_lane.res[t].age);
-      resolve.res[t]   <= resolve_lane.res[t];
     end
+  end
+
+  assign resolve.early_res = resolve_lane.res;
+
+  always_ff @(posedge clk) begin
+    resolve.valid <= resolve.early_valid;
+    resolve.res   <= resolve.early_res;
   end
 
   // ===========================================================================
