@@ -29,6 +29,8 @@ module dsc_rename_fv
     input map_t         [      NumThreads-1:0] flush_arch_map,
     input logic         [      NumThreads-1:0] resolve_valid,
     input resolve_t     [      NumThreads-1:0] resolve_res,
+    input logic         [      NumThreads-1:0] resolve_early_valid,
+    input resolve_t     [      NumThreads-1:0] resolve_early_res,
     input logic         [       WalkWidth-1:0] walk_lane_valid,
     input map_write_t   [       WalkWidth-1:0] walk_lane,
     input logic                                walk_done,
@@ -111,8 +113,25 @@ module dsc_rename_fv
   assign flush.oldest_valid = '0;
   assign flush.oldest_age   = '0;
 
-  assign resolve.valid = resolve_valid;
-  assign resolve.res   = resolve_res;
+  assign resolve.valid       = resolve_valid;
+  assign resolve.res         = resolve_res;
+  assign resolve.early_valid = resolve_early_valid;
+  assign resolve.early_res   = resolve_early_res;
+
+  // The lane of each cycle is the lane of cycle 0 before it, registered
+  logic     [NumThreads-1:0] early_valid_q;
+  resolve_t [NumThreads-1:0] early_res_q;
+
+  always_ff @(posedge clk) begin
+    early_valid_q <= resolve_early_valid;
+    early_res_q   <= resolve_early_res;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (resolve_valid == early_valid_q && resolve_res == early_res_q);
+    end
+  end
 
   assign walk.lane_valid  = walk_lane_valid_drive;
   assign walk.lane        = walk_lane_drive;
