@@ -95,23 +95,32 @@ module dsc_rat
   // ===========================================================================
 
   ptag_t [BundleWidth-1:0] new_tag;
+  ptag_t [BundleWidth-1:0] int_lane_tag;
+  ptag_t [BundleWidth-1:0] fp_lane_tag;
 
   // Each class keeps its rank one-hot, shifted by every lane that takes a
-  // tag of the class, so the tag choice is a select rather than a carry chain
+  // tag of the class, so the tag choice is a select rather than a carry chain.
+  // The map writes take the tag of the entry's own class, ungated, because
+  // only a lane of that class writes the entry.
   always_comb begin
     logic [BundleWidth-1:0] int_rank;
     logic [BundleWidth-1:0] fp_rank;
-    int_rank = BundleWidth'(1);
-    fp_rank  = BundleWidth'(1);
-    new_tag  = '0;
+    int_rank     = BundleWidth'(1);
+    fp_rank      = BundleWidth'(1);
+    new_tag      = '0;
+    int_lane_tag = '0;
+    fp_lane_tag  = '0;
     for (int l = 0; l < BundleWidth; l++) begin
       for (int k = 0; k < BundleWidth; k++) begin
-        if (dst_valid[l] && dst_areg[l].fp && fp_rank[k]) begin
-          new_tag[l] = new_tag[l] | alloc.fp_tag[bundle.thread][k];
+        if (fp_rank[k]) begin
+          fp_lane_tag[l] = fp_lane_tag[l] | alloc.fp_tag[bundle.thread][k];
         end
-        if (dst_valid[l] && !dst_areg[l].fp && int_rank[k]) begin
-          new_tag[l] = new_tag[l] | alloc.int_tag[bundle.thread][k];
+        if (int_rank[k]) begin
+          int_lane_tag[l] = int_lane_tag[l] | alloc.int_tag[bundle.thread][k];
         end
+      end
+      if (dst_valid[l]) begin
+        new_tag[l] = dst_areg[l].fp ? fp_lane_tag[l] : int_lane_tag[l];
       end
       if (dst_valid[l] && dst_areg[l].fp) begin
         fp_rank = fp_rank << 1;
@@ -261,7 +270,16 @@ module dsc_rat
     end
   end
 
-  assign r1_map_next = merge_map(r1_map, map_write, dst_index, new_tag);
+  always_comb begin
+    r1_map_next = r1_map;
+    for (int l = 0; l < BundleWidth; l++) begin
+      for (int r = 0; r < NumArchRegs; r++) begin
+        if (map_write[l] && dst_index[l] == map_idx_t'(r)) begin
+          r1_map_next[r] = (r < NumIntArchRegs) ? int_lane_tag[l] : fp_lane_tag[l];
+        end
+      end
+    end
+  end
 
   for (genvar l = 0; l < BundleWidth; l++) begin : g_ckpt_tag
     assign ckpt.new_tag[l] = '{valid: dst_valid[l], tag: new_tag[l]};
@@ -324,6 +342,7 @@ module dsc_rat
       logic  walk_hit;
       ptag_t walk_tag;
       logic  r1_hit;
+      logic  r1_take;
 
       always_comb begin
         walk_hit = 1'b0;
@@ -341,19 +360,22 @@ module dsc_rat
         end
       end
 
+      // The rename write is taken first, since its tag comes last through
+      // the rank chain, and its enable carries the higher priorities
+      assign r1_take = r1_record_here && r1_hit && !ckpt.hold[t] && !full_flush
+          && !ckpt.restore[t] && !walk_here;
+
       always_ff @(posedge clk) begin
-        if (!rst_n) begin
+        if (r1_take) begin
+          map_q[t][r] <= r1_map_next[r];
+        end else if (!rst_n) begin
           map_q[t][r] <= ResetTag;
         end else if (full_flush) begin
           map_q[t][r] <= flush.arch_map[t][r];
         end else if (ckpt.restore[t]) begin
           map_q[t][r] <= ckpt.restore_map[t][r];
-        end else if (walk_here) begin
-          if (walk_hit) begin
-            map_q[t][r] <= walk_tag;
-          end
-        end else if (r1_record_here && r1_hit && !ckpt.hold[t]) begin
-          map_q[t][r] <= r1_map_next[r];
+        end else if (walk_here && walk_hit) begin
+          map_q[t][r] <= walk_tag;
         end
       end
     end
