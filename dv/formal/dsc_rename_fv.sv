@@ -446,10 +446,17 @@ module dsc_rename_fv
     resolved_key = ref_key(resolve_res[0].ckpt);
   end
 
-  // A resolution names a branch in flight, with its age
+  // A resolution names a branch in flight, with its age. Its lane of cycle 0
+  // already named it, so the branch had left R3 a cycle before.
+  logic [NumRefs-1:0] live_before_q;
+
+  always_ff @(posedge clk) begin
+    live_before_q <= rst_n ? live_q : '0;
+  end
+
   always_comb begin
     if (resolving) begin
-      assume (resolve_res[0].ckpt.valid && live_q[resolved_key]);
+      assume (resolve_res[0].ckpt.valid && live_q[resolved_key] && live_before_q[resolved_key]);
       assume (resolve_res[0].age == ref_age_q[resolved_key]);
     end
   end
@@ -586,9 +593,11 @@ module dsc_rename_fv
   assign arch_map_drive         = arch_map;
   assign walk_commit_head_drive = commit_head;
 
-  // A resolution names an unresolved branch still in the buffer
+  // A resolution names an unresolved branch still in the buffer, which its
+  // lane of cycle 0 already named, so the branch entered a cycle before
   slot_t resolved_slot;
   int resolved_offset;
+  logic [RobSlots-1:0] entered_q;
 
   assign resolved_slot   = slot_t'(resolve_res[0].rob_id);
   assign resolved_offset = int'(slot_t'(resolved_slot - head_q));
@@ -597,6 +606,7 @@ module dsc_rename_fv
     if (rst_n && resolve_valid[0]) begin
       assume (resolve_res[0].rob_id == rob_id_t'(resolved_slot));
       assume (resolved_offset < int'(count_q));
+      assume (!entered_q[resolved_slot]);
       assume (entry_q[resolved_slot].branch && !entry_q[resolved_slot].resolved);
       assume (resolve_res[0].age == entry_q[resolved_slot].age);
       assume (resolve_res[0].ckpt == entry_q[resolved_slot].ckpt);
@@ -656,9 +666,11 @@ module dsc_rename_fv
       head_q     <= '0;
       count_q    <= '0;
       age_next_q <= '0;
+      entered_q  <= '0;
     end else begin
       head  = slot_at(head_q, int'(commit_count));
       count = count_q - commit_count;
+      entered_q <= '0;
       if (resolve_valid[0]) begin
         entry_q[resolved_slot].resolved <= 1'b1;
         if (resolve_res[0].mispredict) begin
@@ -670,6 +682,7 @@ module dsc_rename_fv
       end else if (rename.valid && rename.thread == 1'b0) begin
         for (int l = 0; l < BundleWidth; l++) begin
           if (rename.lane_valid[l]) begin
+            entered_q[slot_at(head, int'(count))] <= 1'b1;
             entry_q[slot_at(head, int'(count))] <= '{
                 dst: '{
                     valid: rename.lane[l].dst_tag.valid,
