@@ -682,7 +682,8 @@ module dsc_ckpt
   // those formed for the exit. The entry and the slots are selected by the
   // lane of cycle 0 and registered, so the repair of cycle 1 only chooses
   // between them and a walk's start. The entry read is the same in both
-  // cycles, because no record of an exit is written after its uop has left R3.
+  // cycles, because an exit's records and heads are written by the time its
+  // uop leaves R3, and the lane of cycle 0 comes after the uop has issued.
   map_t   [NumThreads-1:0] repair_map_q;
   heads_t [NumThreads-1:0] repair_heads_q;
 
