@@ -46,7 +46,6 @@ module dsc_rat
   logic [BundleWidth-1:0] dst_valid;
   logic [BundleWidth-1:0] map_write;
   areg_t [BundleWidth-1:0] dst_areg;
-  map_idx_t [BundleWidth-1:0] dst_index;
 
   logic [BundleWidth-1:0][NumSrcs-1:0] src_read;
   logic [BundleWidth-1:0][NumSrcs-1:0] src_local;
@@ -56,7 +55,6 @@ module dsc_rat
   for (genvar l = 0; l < BundleWidth; l++) begin : g_lane_decode
     assign dst_valid[l] = bundle.lane[l].valid && is_renamed(bundle.lane[l].uop.dst);
     assign dst_areg[l] = bundle.lane[l].uop.dst.areg;
-    assign dst_index[l] = map_index(dst_areg[l]);
 
     // Trace lanes write the map only for live-outs
     assign map_write[l] = dst_valid[l] && (!bundle.trace || bundle.lane[l].last_writer[TraceExits-1]);
@@ -173,7 +171,7 @@ module dsc_rat
   ptag_t [DecodeWidth-1:0] old_data;
 
   for (genvar l = 0; l < DecodeWidth; l++) begin : g_old
-    assign old_data[l] = r1_map[dst_index[l]];
+    assign old_data[l] = r1_map[map_index(dst_areg[l])];
   end
 
   // ===========================================================================
@@ -270,11 +268,26 @@ module dsc_rat
     end
   end
 
+  // Each map entry compares the lanes' destinations with its own register,
+  // which keeps the index arithmetic and the x0 test off the map write
+  logic [BundleWidth-1:0] map_lane;
+  logic [NumArchRegs-1:0] r1_write;
+
+  for (genvar l = 0; l < BundleWidth; l++) begin : g_map_lane
+    assign map_lane[l] = bundle.lane[l].valid && bundle.lane[l].uop.dst.valid
+        && (!bundle.trace || bundle.lane[l].last_writer[TraceExits-1]);
+  end
+
   always_comb begin
-    r1_map_next = r1_map;
-    for (int l = 0; l < BundleWidth; l++) begin
-      for (int r = 0; r < NumArchRegs; r++) begin
-        if (map_write[l] && dst_index[l] == map_idx_t'(r)) begin
+    r1_write    = '0;
+    r1_map_next = '0;
+    for (int r = 0; r < NumArchRegs; r++) begin
+      areg_t entry_areg;
+      entry_areg = (r < NumIntArchRegs) ? '{fp: 1'b0, num: 5'(r + 1)}
+                                        : '{fp: 1'b1, num: 5'(r - NumIntArchRegs)};
+      for (int l = 0; l < BundleWidth; l++) begin
+        if (map_lane[l] && dst_areg[l] == entry_areg) begin
+          r1_write[r]    = 1'b1;
           r1_map_next[r] = (r < NumIntArchRegs) ? int_lane_tag[l] : fp_lane_tag[l];
         end
       end
@@ -341,7 +354,6 @@ module dsc_rat
 
       logic  walk_hit;
       ptag_t walk_tag;
-      logic  r1_hit;
       logic  r1_take;
 
       always_comb begin
@@ -353,16 +365,11 @@ module dsc_rat
             walk_tag = ckpt.walk_write[w].tag;
           end
         end
-
-        r1_hit = 1'b0;
-        for (int l = 0; l < BundleWidth; l++) begin
-          r1_hit = r1_hit || (map_write[l] && dst_index[l] == map_idx_t'(r));
-        end
       end
 
       // The rename write is taken first, since its tag comes last through
       // the rank chain, and its enable carries the higher priorities
-      assign r1_take = r1_record_here && r1_hit && !ckpt.hold[t] && !full_flush
+      assign r1_take = r1_record_here && r1_write[r] && !ckpt.hold[t] && !full_flush
           && !ckpt.restore[t] && !walk_here;
 
       always_ff @(posedge clk) begin
