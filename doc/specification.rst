@@ -623,7 +623,13 @@ unit acts on the register in cycle 1. The ROB's squash needs an age compare
 that does not fit behind the register, so the ROB orders its rows and entries
 against the lane in cycle 0 and registers the result beside the boundary
 register, with its own copy of the lane's valid and mispredict bits
-(section 8.1). Its actions stay in cycle 1. The registered resolution marks its
+(section 8.1). Its actions stay in cycle 1. In the same way dsc_ckpt reads the
+named checkpoint's map, merged with its slots at the exit, and the exit's
+heads by the lane of cycle 0 and registers them, and the repair of cycle 1
+only chooses between them and a walk's start. The entry read is the same in
+both cycles, because an exit's records and heads are written by the time its
+uop leaves R3, and the lane of cycle 0 comes after the uop has issued. The
+registered resolution marks its
 branch resolved and mispredicted in the ROB in cycle 1, unless a full flush of
 the thread in cycle 1 squashes it. An accepted mispredict is repaired from its
 checkpoint when its checkpoint reference is valid and names a held checkpoint,
