@@ -1151,10 +1151,12 @@ do not reach each other's state. Their rules are these:
   bits are computed by the wrapper from the whole line, and it is delivered in
   order until it ends or a repair or flush of the thread cuts it,
 * a decode group ends at its only control transfer,
-* a resolution names a branch that has left R3, is still in flight and is
-  unresolved, with the age and checkpoint reference it left R3 with,
-* the resolution lane is the one registered at the engine boundary, and an
-  accepted mispredict on it comes with its partial flush in the same cycle,
+* a resolution names a branch that had left R3 before the cycle of its lane
+  of cycle 0, is still in flight and is unresolved, with the age and
+  checkpoint reference it left R3 with,
+* the resolution lane is the one registered at the engine boundary, the lane
+  of cycle 0 is given with it, and an accepted mispredict on it comes with its
+  partial flush in the same cycle,
 * a full flush in the cycle of a resolution squashes it, and every flush other
   than a mispredict's squashes the whole thread.
 
