@@ -106,8 +106,8 @@ module dsc_tfill_buffer
   end
 
   // A run over every entry has no first entry and leaves the tail in place
-  assign trimmed = trim_any ? count_t'(wrap_sub(tail, count_t'(trim_start)))
-      : (trim_mask[0] ? count_t'(Depth) : '0);
+  assign trimmed         = trim_any ? count_t'(wrap_sub(tail, count_t'(trim_start)))
+                                    : (trim_mask[0] ? count_t'(Depth) : '0);
   assign tail_now        = trim_any ? trim_start : tail;
   assign count_now       = count - trimmed;
   assign unconfirmed_now = unconfirmed - trimmed;
@@ -473,10 +473,9 @@ module dsc_tfill_buffer
   end
 
   // The head is valid while a ready block end lies among the retired entries.
-  // The flag is registered with the count, which keeps the count's compare
-  // off the encoder's thread pick.
-  // The flag is formed from the count's terms, because the sum is not needed
-  // to tell it from zero
+  // The flag is registered with the count and formed from the count's terms,
+  // which tell it from zero without the sum, to keep the count off the
+  // encoder's thread pick.
   count_t ready_next;
   logic   blocks_left;
 

@@ -272,6 +272,7 @@ module dsc_tfill_encode
     end
   end
 
+  // Next state, which also picks the next thread
   logic    busy_next;
   logic    building_next;
   logic    installing_next;
