@@ -72,9 +72,8 @@ module dsc_tfill_encode
   slot_idx_t                   writer_slot  [NumArchRegs];
   logic      [NumArchRegs-1:0] live_seen;
 
-  pc_t                         last_pc;
+  pc_t                         next_pc;
   fu_e                         last_fu;
-  step_t                       last_step;
 
   // ===========================================================================
   // Entry selection
@@ -191,13 +190,38 @@ module dsc_tfill_encode
       entry_uop.fu
   ) || entry_bad || (!fresh && (entry_ctx != block_ctx)) || (block_over && !entry_end);
 
-  // The step to the next PC is chosen as the uop is taken, so the install only
-  // adds two registers. A branch or jal immediate counts halfwords.
+  // The step to the next PC is chosen as the uop is taken. A branch or jal
+  // immediate counts halfwords.
   logic  redirect;
   step_t step_next;
 
   assign redirect  = ((entry_uop.fu == FuBr) && entry_uop.pred_taken) || (entry_uop.fu == FuJal);
   assign step_next = redirect ? {entry_uop.imm.value, 1'b0} : (entry_uop.rvc ? 21'd2 : 21'd4);
+
+  // The next PC is registered as the uop is taken. The low bits take the
+  // step, and the upper bits are picked from the PC, its increment and its
+  // decrement by the carry of the low add and the step's sign, which keeps a
+  // carry chain over the whole PC off the line and the header macros.
+  localparam int LowWidth = $bits(step_t);
+
+  logic [        LowWidth:0] low_sum;
+  logic [PcWidth-LowWidth-1:0] pc_high;
+  logic [PcWidth-LowWidth-1:0] next_high;
+  pc_t                         pc_next;
+
+  assign low_sum = {1'b0, entry_uop.pc[LowWidth-1:0]} + {1'b0, step_next};
+  assign pc_high = entry_uop.pc[PcWidth-1:LowWidth];
+
+  always_comb begin
+    next_high = pc_high;
+    if (low_sum[LowWidth] && !step_next[LowWidth-1]) begin
+      next_high = pc_high + 1'b1;
+    end else if (!low_sum[LowWidth] && step_next[LowWidth-1]) begin
+      next_high = pc_high - 1'b1;
+    end
+  end
+
+  assign pc_next = {next_high, low_sum[LowWidth-1:0]};
 
   // ===========================================================================
   // Block state
@@ -253,9 +277,8 @@ module dsc_tfill_encode
       redirected <= redirect;
       slots      <= index_wide + 5'd1;
       branches   <= closed + 2'((entry_uop.fu == FuBr) && (closed <= 2'd2));
-      last_pc    <= entry_uop.pc;
+      next_pc    <= pc_next;
       last_fu    <= entry_uop.fu;
-      last_step  <= step_next;
     end
   end
 
@@ -334,7 +357,6 @@ module dsc_tfill_encode
   // ===========================================================================
 
   logic [TraceExits-1:0] exit_keep;
-  pc_t                   next_pc;
 
   // Exits beyond the trace's branches hold no last writers
   always_comb begin
@@ -342,8 +364,6 @@ module dsc_tfill_encode
       exit_keep[k] = (k == TraceExits - 1) || (k < int'(branches));
     end
   end
-
-  assign next_pc = last_pc + pc_t'({{(PcWidth - 21) {last_step[20]}}, last_step});
 
   always_comb begin
     fill_if.line                    = line;
