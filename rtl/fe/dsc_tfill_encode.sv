@@ -13,6 +13,7 @@ module dsc_tfill_encode
 
     // Oldest retired entry of each thread
     input  logic [NumThreads-1:0] head_valid,
+    input  logic [NumThreads-1:0] head_valid_next,
     input  uop_t [NumThreads-1:0] head_uop,
     input  logic [NumThreads-1:0] head_start,
     input  logic [NumThreads-1:0] head_end,
@@ -71,9 +72,8 @@ module dsc_tfill_encode
   slot_idx_t                   writer_slot  [NumArchRegs];
   logic      [NumArchRegs-1:0] live_seen;
 
-  pc_t                         last_pc;
+  pc_t                         next_pc;
   fu_e                         last_fu;
-  step_t                       last_step;
 
   // ===========================================================================
   // Entry selection
@@ -87,12 +87,15 @@ module dsc_tfill_encode
   ctx_t                        entry_ctx;
   logic                        entry_bad;
 
-  always_comb begin
-    chosen = current;
-    if (!busy) begin
-      chosen = (head_valid[0] && head_valid[1]) ? !last_thread : head_valid[1];
+  // The thread is picked a cycle ahead from the next state of the heads and
+  // of the encoder, because its select fans out into the whole slot encode
+  function automatic thread_t pick(logic is_busy, thread_t held, thread_t last,
+                                   logic [NumThreads-1:0] valid);
+    if (is_busy) begin
+      return held;
     end
-  end
+    return (valid[0] && valid[1]) ? !last : valid[1];
+  endfunction
 
   assign step        = enable && trace_en && !installing && head_valid[chosen] && !invalidate;
   assign entry_uop   = head_uop[chosen];
@@ -187,13 +190,38 @@ module dsc_tfill_encode
       entry_uop.fu
   ) || entry_bad || (!fresh && (entry_ctx != block_ctx)) || (block_over && !entry_end);
 
-  // The step to the next PC is chosen as the uop is taken, so the install only
-  // adds two registers. A branch or jal immediate counts halfwords.
+  // The step to the next PC is chosen as the uop is taken. A branch or jal
+  // immediate counts halfwords.
   logic  redirect;
   step_t step_next;
 
   assign redirect  = ((entry_uop.fu == FuBr) && entry_uop.pred_taken) || (entry_uop.fu == FuJal);
   assign step_next = redirect ? {entry_uop.imm.value, 1'b0} : (entry_uop.rvc ? 21'd2 : 21'd4);
+
+  // The next PC is registered as the uop is taken. The low bits take the
+  // step, and the upper bits are picked from the PC, its increment and its
+  // decrement by the carry of the low add and the step's sign, which keeps a
+  // carry chain over the whole PC off the line and the header macros.
+  localparam int LowWidth = $bits(step_t);
+
+  logic [        LowWidth:0] low_sum;
+  logic [PcWidth-LowWidth-1:0] pc_high;
+  logic [PcWidth-LowWidth-1:0] next_high;
+  pc_t                         pc_next;
+
+  assign low_sum = {1'b0, entry_uop.pc[LowWidth-1:0]} + {1'b0, step_next};
+  assign pc_high = entry_uop.pc[PcWidth-1:LowWidth];
+
+  always_comb begin
+    next_high = pc_high;
+    if (low_sum[LowWidth] && !step_next[LowWidth-1]) begin
+      next_high = pc_high + 1'b1;
+    end else if (!low_sum[LowWidth] && step_next[LowWidth-1]) begin
+      next_high = pc_high - 1'b1;
+    end
+  end
+
+  assign pc_next = {next_high, low_sum[LowWidth-1:0]};
 
   // ===========================================================================
   // Block state
@@ -249,9 +277,8 @@ module dsc_tfill_encode
       redirected <= redirect;
       slots      <= index_wide + 5'd1;
       branches   <= closed + 2'((entry_uop.fu == FuBr) && (closed <= 2'd2));
-      last_pc    <= entry_uop.pc;
+      next_pc    <= pc_next;
       last_fu    <= entry_uop.fu;
-      last_step  <= step_next;
     end
   end
 
@@ -268,6 +295,43 @@ module dsc_tfill_encode
     end
   end
 
+  // Next state, which also picks the next thread
+  logic    busy_next;
+  logic    building_next;
+  logic    installing_next;
+  logic    dropped_next;
+  thread_t current_next;
+  thread_t last_thread_next;
+
+  always_comb begin
+    busy_next        = busy;
+    building_next    = building;
+    installing_next  = installing;
+    dropped_next     = dropped;
+    current_next     = current;
+    last_thread_next = last_thread;
+    if (invalidate || !trace_en) begin
+      // The trace cache drops a claimed way in the same cycle
+      busy_next       = 1'b0;
+      building_next   = 1'b0;
+      installing_next = 1'b0;
+      dropped_next    = 1'b0;
+    end else if (step) begin
+      current_next = chosen;
+      if (!busy) begin
+        last_thread_next = chosen;
+      end
+      if (in_block) begin
+        dropped_next = (dropped && !fresh) || violation;
+      end
+      busy_next       = !entry_end;
+      building_next   = in_block && !entry_end;
+      installing_next = finish;
+    end else if (installing && fill_if.ready) begin
+      installing_next = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy        <= 1'b0;
@@ -276,32 +340,15 @@ module dsc_tfill_encode
       dropped     <= 1'b0;
       current     <= '0;
       last_thread <= '0;
-    end else if (invalidate) begin
-      busy       <= 1'b0;
-      building   <= 1'b0;
-      installing <= 1'b0;
-      dropped    <= 1'b0;
-    end else if (!trace_en) begin
-      // The trace cache drops a claimed way in the same cycle
-      busy       <= 1'b0;
-      building   <= 1'b0;
-      installing <= 1'b0;
-      dropped    <= 1'b0;
+      chosen      <= '0;
     end else begin
-      if (step) begin
-        current <= chosen;
-        if (!busy) begin
-          last_thread <= chosen;
-        end
-        if (in_block) begin
-          dropped <= (dropped && !fresh) || violation;
-        end
-        busy       <= !entry_end;
-        building   <= in_block && !entry_end;
-        installing <= finish;
-      end else if (installing && fill_if.ready) begin
-        installing <= 1'b0;
-      end
+      busy        <= busy_next;
+      building    <= building_next;
+      installing  <= installing_next;
+      dropped     <= dropped_next;
+      current     <= current_next;
+      last_thread <= last_thread_next;
+      chosen      <= pick(busy_next, current_next, last_thread_next, head_valid_next);
     end
   end
 
@@ -310,7 +357,6 @@ module dsc_tfill_encode
   // ===========================================================================
 
   logic [TraceExits-1:0] exit_keep;
-  pc_t                   next_pc;
 
   // Exits beyond the trace's branches hold no last writers
   always_comb begin
@@ -318,8 +364,6 @@ module dsc_tfill_encode
       exit_keep[k] = (k == TraceExits - 1) || (k < int'(branches));
     end
   end
-
-  assign next_pc = last_pc + pc_t'({{(PcWidth - 21) {last_step[20]}}, last_step});
 
   always_comb begin
     fill_if.line                    = line;

@@ -46,7 +46,6 @@ module dsc_rat
   logic [BundleWidth-1:0] dst_valid;
   logic [BundleWidth-1:0] map_write;
   areg_t [BundleWidth-1:0] dst_areg;
-  map_idx_t [BundleWidth-1:0] dst_index;
 
   logic [BundleWidth-1:0][NumSrcs-1:0] src_read;
   logic [BundleWidth-1:0][NumSrcs-1:0] src_local;
@@ -56,7 +55,6 @@ module dsc_rat
   for (genvar l = 0; l < BundleWidth; l++) begin : g_lane_decode
     assign dst_valid[l] = bundle.lane[l].valid && is_renamed(bundle.lane[l].uop.dst);
     assign dst_areg[l] = bundle.lane[l].uop.dst.areg;
-    assign dst_index[l] = map_index(dst_areg[l]);
 
     // Trace lanes write the map only for live-outs
     assign map_write[l] = dst_valid[l] && (!bundle.trace || bundle.lane[l].last_writer[TraceExits-1]);
@@ -95,23 +93,32 @@ module dsc_rat
   // ===========================================================================
 
   ptag_t [BundleWidth-1:0] new_tag;
+  ptag_t [BundleWidth-1:0] int_lane_tag;
+  ptag_t [BundleWidth-1:0] fp_lane_tag;
 
   // Each class keeps its rank one-hot, shifted by every lane that takes a
-  // tag of the class, so the tag choice is a select rather than a carry chain
+  // tag of the class, so the tag choice is a select rather than a carry chain.
+  // The map writes take the tag of the entry's own class, ungated, because
+  // only a lane of that class writes the entry.
   always_comb begin
     logic [BundleWidth-1:0] int_rank;
     logic [BundleWidth-1:0] fp_rank;
-    int_rank = BundleWidth'(1);
-    fp_rank  = BundleWidth'(1);
-    new_tag  = '0;
+    int_rank     = BundleWidth'(1);
+    fp_rank      = BundleWidth'(1);
+    new_tag      = '0;
+    int_lane_tag = '0;
+    fp_lane_tag  = '0;
     for (int l = 0; l < BundleWidth; l++) begin
       for (int k = 0; k < BundleWidth; k++) begin
-        if (dst_valid[l] && dst_areg[l].fp && fp_rank[k]) begin
-          new_tag[l] = new_tag[l] | alloc.fp_tag[bundle.thread][k];
+        if (fp_rank[k]) begin
+          fp_lane_tag[l] = fp_lane_tag[l] | alloc.fp_tag[bundle.thread][k];
         end
-        if (dst_valid[l] && !dst_areg[l].fp && int_rank[k]) begin
-          new_tag[l] = new_tag[l] | alloc.int_tag[bundle.thread][k];
+        if (int_rank[k]) begin
+          int_lane_tag[l] = int_lane_tag[l] | alloc.int_tag[bundle.thread][k];
         end
+      end
+      if (dst_valid[l]) begin
+        new_tag[l] = dst_areg[l].fp ? fp_lane_tag[l] : int_lane_tag[l];
       end
       if (dst_valid[l] && dst_areg[l].fp) begin
         fp_rank = fp_rank << 1;
@@ -164,7 +171,7 @@ module dsc_rat
   ptag_t [DecodeWidth-1:0] old_data;
 
   for (genvar l = 0; l < DecodeWidth; l++) begin : g_old
-    assign old_data[l] = r1_map[dst_index[l]];
+    assign old_data[l] = r1_map[map_index(dst_areg[l])];
   end
 
   // ===========================================================================
@@ -261,7 +268,31 @@ module dsc_rat
     end
   end
 
-  assign r1_map_next = merge_map(r1_map, map_write, dst_index, new_tag);
+  // Each map entry compares the lanes' destinations with its own register,
+  // which keeps the index arithmetic and the x0 test off the map write
+  logic [BundleWidth-1:0] map_lane;
+  logic [NumArchRegs-1:0] r1_write;
+
+  for (genvar l = 0; l < BundleWidth; l++) begin : g_map_lane
+    assign map_lane[l] = bundle.lane[l].valid && bundle.lane[l].uop.dst.valid
+        && (!bundle.trace || bundle.lane[l].last_writer[TraceExits-1]);
+  end
+
+  always_comb begin
+    r1_write    = '0;
+    r1_map_next = '0;
+    for (int r = 0; r < NumArchRegs; r++) begin
+      areg_t entry_areg;
+      entry_areg = (r < NumIntArchRegs) ? '{fp: 1'b0, num: 5'(r + 1)}
+                                        : '{fp: 1'b1, num: 5'(r - NumIntArchRegs)};
+      for (int l = 0; l < BundleWidth; l++) begin
+        if (map_lane[l] && dst_areg[l] == entry_areg) begin
+          r1_write[r]    = 1'b1;
+          r1_map_next[r] = (r < NumIntArchRegs) ? int_lane_tag[l] : fp_lane_tag[l];
+        end
+      end
+    end
+  end
 
   for (genvar l = 0; l < BundleWidth; l++) begin : g_ckpt_tag
     assign ckpt.new_tag[l] = '{valid: dst_valid[l], tag: new_tag[l]};
@@ -323,7 +354,7 @@ module dsc_rat
 
       logic  walk_hit;
       ptag_t walk_tag;
-      logic  r1_hit;
+      logic  r1_take;
 
       always_comb begin
         walk_hit = 1'b0;
@@ -334,26 +365,24 @@ module dsc_rat
             walk_tag = ckpt.walk_write[w].tag;
           end
         end
-
-        r1_hit = 1'b0;
-        for (int l = 0; l < BundleWidth; l++) begin
-          r1_hit = r1_hit || (map_write[l] && dst_index[l] == map_idx_t'(r));
-        end
       end
 
+      // The rename write is taken first, since its tag comes last through
+      // the rank chain, and its enable carries the higher priorities
+      assign r1_take = r1_record_here && r1_write[r] && !ckpt.hold[t] && !full_flush
+          && !ckpt.restore[t] && !walk_here;
+
       always_ff @(posedge clk) begin
-        if (!rst_n) begin
+        if (r1_take) begin
+          map_q[t][r] <= r1_map_next[r];
+        end else if (!rst_n) begin
           map_q[t][r] <= ResetTag;
         end else if (full_flush) begin
           map_q[t][r] <= flush.arch_map[t][r];
         end else if (ckpt.restore[t]) begin
           map_q[t][r] <= ckpt.restore_map[t][r];
-        end else if (walk_here) begin
-          if (walk_hit) begin
-            map_q[t][r] <= walk_tag;
-          end
-        end else if (r1_record_here && r1_hit && !ckpt.hold[t]) begin
-          map_q[t][r] <= r1_map_next[r];
+        end else if (walk_here && walk_hit) begin
+          map_q[t][r] <= walk_tag;
         end
       end
     end
