@@ -571,13 +571,15 @@ module dsc_tc
   // Outstanding decode block
   // ===========================================================================
 
-  // A miss holds the thread's requests until its decode block is in the queue
+  // A miss holds the thread's requests until its decode block is in the queue.
+  // A partial flush drops only requests taken before its resolution cycle, so
+  // the miss of the request taken in that cycle stays outstanding through it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       outstanding <= '0;
     end else begin
       for (int t = 0; t < NumThreads; t++) begin
-        if (flush_if.valid[t] || redirect[t]) begin
+        if (redirect[t] || (flush_if.valid[t] && (flush_if.all[t] || !f2_miss_of[t]))) begin
           outstanding[t] <= 1'b0;
         end else if (f2_miss_of[t]) begin
           outstanding[t] <= 1'b1;

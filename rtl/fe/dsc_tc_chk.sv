@@ -59,7 +59,8 @@ module dsc_tc_chk
       treq_valid && treq_ready[treq_thread] |-> !outstanding[treq_thread] || redirect[treq_thread]);
   a_miss_then_hold :
   assert property (
-      tresp_valid && !tresp_hit && !flush_valid[tresp_thread] && !redirect[tresp_thread]
+      tresp_valid && !tresp_hit && !(flush_valid[tresp_thread] && flush_all[tresp_thread])
+      && !redirect[tresp_thread]
       |=> outstanding[$past(
       tresp_thread
   )]);

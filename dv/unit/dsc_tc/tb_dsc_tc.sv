@@ -140,6 +140,7 @@ module tb_dsc_tc;
   int n_fill_drops;
   int n_resident;
   int n_meet_claim, n_meet_write;
+  int n_flush_cycle_miss;
 
   function automatic int set_of(pc_t pc);
     return int'(pc[TcSetWidth:1]);
@@ -293,6 +294,8 @@ module tb_dsc_tc;
         fail("fill resident flag");
       if (fill_if.valid && m_claimed && accept) n_fill_waits++;
       if (bubble) n_bubbles++;
+      if (m_f2_valid && !m_f2_hit && flush_if.valid[m_f2_thread] && !flush_if.all[m_f2_thread])
+        n_flush_cycle_miss++;
       fill_write = fill_if.valid && m_claimed && exp_fill_ready && !flush_if.invalidate;
       if (take_resident) n_resident++;
       if (flush_if.invalidate && m_f2_valid && m_f2_hit) begin
@@ -361,12 +364,14 @@ module tb_dsc_tc;
         m_fill_wait = 0;
         for (int s = 0; s < Sets; s++) for (int w = 0; w < Ways; w++) m_way[s][w].valid = 0;
       end
+      // A partial flush drops only the requests taken before its resolution
+      // cycle, so a miss shown in it belongs to the correct path
       for (int t = 0; t < NumThreads; t++) begin
         bit miss_now;
         miss_now = tresp_valid && !tresp_hit && tresp_thread == t;
-        if (flush_if.valid[t] || redirect[t]) m_out[t] = 0;
+        if (redirect[t] || (flush_if.valid[t] && flush_if.all[t])) m_out[t] = 0;
         else if (miss_now) m_out[t] = 1;
-        else if (line_if.block_done[t]) m_out[t] = 0;
+        else if (flush_if.valid[t] || line_if.block_done[t]) m_out[t] = 0;
       end
     end
   end
@@ -921,6 +926,84 @@ module tb_dsc_tc;
     end_blocks();
   endtask
 
+  // The correct-path request of a resolved thread misses, taken in the
+  // resolution cycle (thread 0) or in the partial flush cycle with the kept
+  // priority (thread 1 of a pair). The miss is shown, its block is outstanding
+  // and the thread's next request waits for the end of the block.
+  task automatic case_flush_cycle_miss();
+    int seen;
+    ctx_t fresh;
+    fresh = '{virt: 1'b1, asid: 16'h0777};
+    seen = n_flush_cycle_miss;
+    for (int pair = 0; pair < 2; pair++) begin
+      thread_t late;
+      logic [NumThreads-1:0] held;
+      late = thread_t'(pair);
+      held = pair ? 2'b11 : 2'b01;
+      end_blocks();
+
+      // Cycle 0: thread 0 resolves, alone or beside thread 1, and misses
+      resolve_if.early_valid = held;
+      for (int t = 0; t < NumThreads; t++) resolve_if.early_res[t].mispredict = held[t];
+      treq_valid = 1;
+      treq_thread = 0;
+      treq_pc = pc_pool[4];
+      treq_ctx = fresh;
+      treq_dirs = 0;
+      @(posedge clk);
+      if (treq_ready != 2'b01) fail($sformatf("ready %b in the resolution cycle", treq_ready));
+      @(negedge clk);
+
+      // Cycle 1: the partial flush shows thread 0's miss; thread 1 of a pair
+      // is taken with its kept priority and misses too
+      resolve_if.early_valid = '0;
+      resolve_if.early_res = '0;
+      flush_if.valid = held;
+      flush_if.all = '0;
+      treq_thread = late;
+      treq_pc = pc_pool[5];
+      @(posedge clk);
+      if (!tresp_valid || tresp_hit || tresp_thread != 0)
+        fail("miss of the resolution cycle's request not shown in the flush cycle");
+      if ((treq_ready & held) != (pair ? 2'b10 : 2'b00))
+        fail($sformatf("ready %b in the partial flush cycle", treq_ready));
+      @(negedge clk);
+      flush_if.valid = '0;
+
+      // Next requests of both threads wait for their blocks
+      treq_pc = pc_pool[3];
+      treq_ctx = ctx_pool[0];
+      for (int c = 0; c < 4; c++) begin
+        treq_thread = thread_t'(c % 2);
+        @(posedge clk);
+        if (c == 0 && pair && (!tresp_valid || tresp_hit || tresp_thread != 1))
+          fail("miss of the kept-priority request not shown");
+        if ((treq_ready & held) != '0)
+          fail($sformatf("ready %b with decode blocks %b outstanding", treq_ready, held));
+        @(negedge clk);
+      end
+      for (int t = NumThreads - 1; t >= 0; t--) begin
+        if (!held[t]) continue;
+        treq_thread = thread_t'(t);
+        line_if.block_done = 2'b01 << t;
+        @(posedge clk);
+        if (treq_ready[t]) fail($sformatf("thread %0d ready beside its block end", t));
+        @(negedge clk);
+        line_if.block_done = '0;
+        @(posedge clk);
+        if (!treq_ready[t]) fail($sformatf("thread %0d not ready after its block end", t));
+        @(negedge clk);
+        treq_valid = 0;
+        @(negedge clk);
+        treq_valid = 1;
+      end
+      treq_valid = 0;
+      end_blocks();
+    end
+    if (n_flush_cycle_miss != seen + 2)
+      fail($sformatf("%0d misses shown in a partial flush cycle, want 2", n_flush_cycle_miss - seen));
+  endtask
+
   // ===========================================================================
   // Random traffic
   // ===========================================================================
@@ -1026,6 +1109,7 @@ module tb_dsc_tc;
     case_fill_meets_lookup();
     case_plru();
     case_redirect_priority();
+    case_flush_cycle_miss();
     case_throughput();
     case_reset_response();
     for (int run = 0; run < 3; run++) random_traffic(20000, seed * 16 + run);
