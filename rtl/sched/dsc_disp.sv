@@ -271,41 +271,46 @@ module dsc_disp
   // Terms of the next cycle
   // ---------------------------------------------------------------------------
 
-  // The rooms are kept as thermometers, bit m set for a room of at least m entries, and the
-  // skew of bank 1 over bank 0 as a number. Each is formed for every number of lanes that
-  // the bundle in R3 takes, which the split then picks.
+  // The rooms and the skew of bank 1 over bank 0 are kept as thermometers, bit m set for a
+  // value of at least m. Lanes that the bundle in R3 adds to a bank shift a thermometer
+  // formed early, so the split only picks bits and no adder waits for it. Lanes of the own
+  // thread lower the room one for one, and lanes of the other thread lower it only below
+  // the bank's free entries, since the other thread keeps its unused share.
   localparam int CountWidth = BankIndexWidth + 2;
   localparam int RoomBits   = BundleWidth + 2;
+  localparam int ShiftBits  = RoomBits + BundleWidth;
   localparam int Options    = BundleWidth + 1;
   localparam int Deltas     = 2 * BundleWidth + 1;
+  localparam int SkewLow    = 2 - BundleWidth;
+  localparam int SkewBits   = 2 * BundleWidth - 1;
+  localparam int BaseLow    = SkewLow - BundleWidth;
+  localparam int BaseBits   = SkewBits + 2 * BundleWidth;
 
   typedef logic [CountWidth-1:0] occupancy_t;
   typedef logic [RoomBits-1:0] room_therm_t;
-  typedef logic signed [CountWidth:0] skew_t;
+  typedef logic [SkewBits-1:0] skew_therm_t;
+  typedef logic signed [CountWidth+1:0] amount_t;
 
-  function automatic room_therm_t room_therm(occupancy_t own, occupancy_t other);
-    logic signed [CountWidth+1:0] room;
-    occupancy_t                   kept;
-    room_therm_t                  therm;
-    kept = (other > occupancy_t'(BankShare)) ? other : occupancy_t'(BankShare);
-    room = $signed((CountWidth + 2)'(BankEntries)) - $signed({2'b00, own}) - $signed({2'b00, kept});
-    for (int m = 0; m < RoomBits; m++) begin
-      therm[m] = room >= $signed((CountWidth + 2)'(m));
+  function automatic logic [ShiftBits-1:0] shift_therm(amount_t value);
+    logic [ShiftBits-1:0] therm;
+    for (int m = 0; m < ShiftBits; m++) begin
+      therm[m] = value >= amount_t'(m);
     end
     return therm;
   endfunction
 
-  thread_t                                               held_thread_q;
-  occupancy_t  [       1:0]                              held_lanes_q;
-  room_therm_t [       1:0][NumThreads-1:0]              room_q;
-  skew_t                                                 skew_q;
-  room_therm_t [       1:0][NumThreads-1:0][Options-1:0] room_own;
-  room_therm_t [       1:0][NumThreads-1:0][Options-1:0] room_other;
-  skew_t       [Deltas-1:0]                              skew_next;
+  thread_t                                                   held_thread_q;
+  occupancy_t  [         1:0]                                held_lanes_q;
+  room_therm_t [         1:0][NumThreads-1:0]                room_q;
+  skew_therm_t                                               skew_q;
+  logic        [         1:0][NumThreads-1:0][ShiftBits-1:0] room_base;
+  logic        [         1:0][ ShiftBits-1:0]                free_base;
+  logic        [BaseBits-1:0]                                skew_base;
 
   always_comb begin
     occupancy_t [1:0][NumThreads-1:0] occupied;
     occupancy_t [1:0]                 total;
+    amount_t                          skew;
     for (int bank = 0; bank < 2; bank++) begin
       total[bank] = '0;
       for (int t = 0; t < NumThreads; t++) begin
@@ -314,17 +319,17 @@ module dsc_disp
         total[bank] = total[bank] + occupied[bank][t];
       end
       for (int t = 0; t < NumThreads; t++) begin
-        for (int h = 0; h < Options; h++) begin
-          room_own[bank][t][h] =
-              room_therm(occupied[bank][t] + occupancy_t'(h), occupied[bank][1-t]);
-          room_other[bank][t][h] =
-              room_therm(occupied[bank][t], occupied[bank][1-t] + occupancy_t'(h));
-        end
+        occupancy_t kept;
+        kept = (occupied[bank][1-t] > occupancy_t'(BankShare)) ? occupied[bank][1-t]
+            : occupancy_t'(BankShare);
+        room_base[bank][t] =
+            shift_therm(amount_t'(BankEntries) - amount_t'(occupied[bank][t]) - amount_t'(kept));
       end
+      free_base[bank] = shift_therm(amount_t'(BankEntries) - amount_t'(total[bank]));
     end
-    for (int d = 0; d < Deltas; d++) begin
-      skew_next[d] = $signed({1'b0, total[1]}) - $signed({1'b0, total[0]}) +
-          skew_t'(d - BundleWidth);
+    skew = amount_t'(total[1]) - amount_t'(total[0]);
+    for (int i = 0; i < BaseBits; i++) begin
+      skew_base[i] = skew >= amount_t'(i + BaseLow);
     end
   end
 
@@ -336,6 +341,16 @@ module dsc_disp
   // bank's room. That balance is half the skew once the fixed lanes and every ALU lane are
   // in place, rounded down. The split is at least k where the room of bank 1 needs it, or
   // where both the balance and the room of bank 0 allow it.
+  function automatic logic skew_at_least(skew_therm_t therm, int j);
+    if (j < SkewLow) begin
+      return 1'b1;
+    end
+    if (j >= SkewLow + SkewBits) begin
+      return 1'b0;
+    end
+    return therm[j-SkewLow];
+  endfunction
+
   logic [NumThreads-1:0][Options-1:0][Options-1:0][Options-1:0][Options-1:0] split_table;
   logic [   Options-1:0]                                                     alu_onehot;
   logic [   Options-1:0]                                                     bank0_onehot;
@@ -357,7 +372,7 @@ module dsc_disp
             at_least[0] = 1'b1;
             for (int k = 1; k <= alu; k++) begin
               at_least[k] = !room_q[1][t][alu+fixed1-k+1] || (room_q[0][t][k+fixed0]
-                  && skew_q >= skew_t'(2 * k - fixed1 + fixed0 - alu));
+                  && skew_at_least(skew_q, 2 * k - fixed1 + fixed0 - alu));
             end
             for (int k = 0; k <= alu; k++) begin
               split_table[t][alu][fixed0][fixed1][k] = at_least[k] && !at_least[k+1];
@@ -427,32 +442,45 @@ module dsc_disp
     end
   end
 
+  room_therm_t [1:0][NumThreads-1:0] room_next;
+  skew_therm_t                       skew_next;
+
+  always_comb begin
+    room_next = '0;
+    skew_next = '0;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int t = 0; t < NumThreads; t++) begin
+        for (int h = 0; h < Options; h++) begin
+          room_therm_t shifted;
+          if (rename_if.next_thread == thread_t'(t)) begin
+            shifted = room_base[bank][t][h+:RoomBits];
+          end else begin
+            shifted = room_base[bank][t][RoomBits-1:0] & free_base[bank][h+:RoomBits];
+          end
+          room_next[bank][t] = room_next[bank][t] | ({RoomBits{held_onehot[bank][h]}} & shifted);
+        end
+      end
+    end
+    for (int d = 0; d < Deltas; d++) begin
+      skew_next = skew_next | ({SkewBits{delta_onehot[d]}}
+          & skew_base[(2*BundleWidth-d)+:SkewBits]);
+    end
+  end
+
+  // Reset leaves both banks empty
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int bank = 0; bank < 2; bank++) begin
         for (int t = 0; t < NumThreads; t++) begin
-          room_q[bank][t] <= room_therm('0, '0);
+          room_q[bank][t] <= room_therm_t'(shift_therm(amount_t'(BankEntries - BankShare)));
         end
       end
-      skew_q <= '0;
+      for (int j = 0; j < SkewBits; j++) begin
+        skew_q[j] <= (j + SkewLow <= 0) ? 1'b1 : 1'b0;
+      end
     end else begin
-      room_q <= '0;
-      skew_q <= '0;
-      for (int bank = 0; bank < 2; bank++) begin
-        for (int t = 0; t < NumThreads; t++) begin
-          for (int h = 0; h < Options; h++) begin
-            if (held_onehot[bank][h]) begin
-              room_q[bank][t] <= (rename_if.next_thread == thread_t'(t)) ? room_own[bank][t][h]
-                  : room_other[bank][t][h];
-            end
-          end
-        end
-      end
-      for (int d = 0; d < Deltas; d++) begin
-        if (delta_onehot[d]) begin
-          skew_q <= skew_next[d];
-        end
-      end
+      room_q <= room_next;
+      skew_q <= skew_next;
     end
   end
 
