@@ -387,26 +387,29 @@ checks that the bundle of cycle 1 gives no notice.
 
 The events of the suites that name them were counted as the following table
 shows, one run each of ``make top-<suite>`` in each build. The failing runs
-are listed in the known issues.
+are listed in the known issues. The repairs checked and missed in the rows of
+repair, repair-bound and qsort-sha and the pairs of alu-chain were counted
+after the R3 steering took its terms from the cycle before, and the other
+figures of those rows before it.
 
 ========================  =====  ========================================================
 Suite                     Build  Events
 ========================  =====  ========================================================
-repair                    smt2   1,410 repairs checked, 3 missed the bound (counted
+repair                    smt2   1,426 repairs checked, 7 missed the bound (counted
                                  only), 257 pairs with the lookup port given to thread 0
-repair-bound              smt2   2,036 repairs checked, 4 missed the bound (fails)
+repair-bound              smt2   1,986 repairs checked, 9 missed the bound (fails)
 repair-pairs              smt2   106 pairs, the lookup port given to thread 0 in all,
                                  thread 1's bundle in R1 in cycle 5 in 102 of 103 and in
                                  cycle 4 in 1, 105 first threads checked, none missed
-qsort-sha                 smt2   798 repairs checked, 42 missed the bound (counted only)
+qsort-sha                 smt2   774 repairs checked, 50 missed the bound (counted only)
 recovery-walk             smt2   3,686 repairs checked, 544 missed the bound (counted
                                  only), 38 pairs with the lookup port given to thread 0
 corner-simultaneous-walk  smt2   15,516 repairs checked, 2,860 missed the bound, 71 of
                                  442 first threads of a pair missed (counted only), 611
                                  pairs with the lookup port given to thread 0, measured
                                  before repair bundles were cut to their room
-alu-chain                 smt2   43,428 back-to-back ALU pairs
-alu-chain                 lite   41,504 back-to-back ALU pairs
+alu-chain                 smt2   42,476 back-to-back ALU pairs
+alu-chain                 lite   41,674 back-to-back ALU pairs
 cancel-squash             smt2   Passes with the registered resolution; before it, 185
                                  consumers announced before the cancel, 501 poisoned
                                  wakeups and no mispredict beside an LSQ notice (failed)

@@ -112,7 +112,7 @@ The following results were measured, each by the make target named.
 | Map reads per trace-path uop, divide-chain program     | 0.785 (target 0.7 at most, missed)       | `make top-comparators`             |
 | Trace-cache hit fraction in the rate windows           | 1.000                                    | `make top-rate-loop<N>`            |
 | Comparators enabled, scheduler half full (64 of 96)    | 14.5% smt2 (target under 40%)            | `make top-comparators`             |
-| Repair latency, single trace-exit repairs with a checkpoint | 2 cycles in all 248 sampled (target 2); 4 of 2,036 checked at the ports miss it | `make top-repair`, `make top-repair-bound` |
+| Repair latency, single trace-exit repairs with a checkpoint | 2 cycles in all 247 sampled (target 2); 9 of 1,986 checked at the ports miss it | `make top-repair`, `make top-repair-bound` |
 | Other thread's rename rate during repairs              | 143.2% of its rate outside them (target 90%) | `make top-repair`              |
 | Walk rate with the checkpoints exhausted               | 5.82 ROB entries and 5.70 uops a cycle over 22 walks, each in 2 + ceil(n/6) cycles (specified 6) | `make top-recovery-walk` |
 | Thread 1's issue rate with thread 0 demoted, and without the throttle | 2.73 and 2.67 uops a cycle | `make top-replay-throttle`      |
