@@ -340,17 +340,8 @@ module dsc_disp
   // Bank 0 takes the fewest ALU lanes that leave bank 1 at most one entry ahead, within each
   // bank's room. That balance is half the skew once the fixed lanes and every ALU lane are
   // in place, rounded down. The split is at least k where the room of bank 1 needs it, or
-  // where both the balance and the room of bank 0 allow it.
-  function automatic logic skew_at_least(skew_therm_t therm, int j);
-    if (j < SkewLow) begin
-      return 1'b1;
-    end
-    if (j >= SkewLow + SkewBits) begin
-      return 1'b0;
-    end
-    return therm[j-SkewLow];
-  endfunction
-
+  // where both the balance and the room of bank 0 allow it. Every skew compared lies within
+  // the thermometer, from 2 - BundleWidth to BundleWidth.
   logic [NumThreads-1:0][Options-1:0][Options-1:0][Options-1:0][Options-1:0] split_table;
   logic [   Options-1:0]                                                     alu_onehot;
   logic [   Options-1:0]                                                     bank0_onehot;
@@ -372,7 +363,7 @@ module dsc_disp
             at_least[0] = 1'b1;
             for (int k = 1; k <= alu; k++) begin
               at_least[k] = !room_q[1][t][alu+fixed1-k+1] || (room_q[0][t][k+fixed0]
-                  && skew_at_least(skew_q, 2 * k - fixed1 + fixed0 - alu));
+                  && skew_q[2*k-fixed1+fixed0-alu-SkewLow]);
             end
             for (int k = 0; k <= alu; k++) begin
               split_table[t][alu][fixed0][fixed1][k] = at_least[k] && !at_least[k+1];

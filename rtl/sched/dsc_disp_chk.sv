@@ -28,7 +28,7 @@ module dsc_disp_chk
     input logic    [BundleWidth-1:0][            1:0]                     sched_bank,
     input logic    [   NumBanks-1:0][ NumThreads-1:0][BankIndexWidth-1:0] bank_room,
     input logic    [   NumBanks-1:0][ NumThreads-1:0][BankIndexWidth-1:0] bank_count,
-    input logic    [   NumBanks-1:0][BundleWidth-1:0]                     next_fixed,
+    input logic    [            1:0][BundleWidth-1:0]                     next_fixed,
     input logic    [BundleWidth-1:0]                                      next_alu,
     input logic    [  BundleWidth:0]                                      next_split,
     input logic    [            2:0]                                      loads_used,
@@ -123,7 +123,7 @@ module dsc_disp_chk
     held_thread <= next_thread;
   end
 
-  function automatic int steer_room(int bank, thread_t t);
+  function automatic int steer_room(logic bank, thread_t t);
     int own;
     int other;
     own   = last_count[bank][t] + ((held_thread == t) ? held_lanes[bank] : 0);
@@ -141,8 +141,10 @@ module dsc_disp_chk
 
   a_steer_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      next_valid |-> fixed0 <= steer_room(0, next_thread) && fixed1 <= steer_room(1, next_thread)
-      && fixed0 + fixed1 + alu_lanes <= steer_room(0, next_thread) + steer_room(1, next_thread))
+      next_valid |-> fixed0 <= steer_room(1'b0, next_thread)
+      && fixed1 <= steer_room(1'b1, next_thread)
+      && fixed0 + fixed1 + alu_lanes
+      <= steer_room(1'b0, next_thread) + steer_room(1'b1, next_thread))
   else $error("bundle in R3 does not fit the steering rooms of banks 0 and 1");
 
   a_credits_fit :
@@ -230,7 +232,7 @@ bind dsc_disp dsc_disp_chk u_chk (
     .sched_bank     (sched_if.bank),
     .bank_room      (bank_room),
     .bank_count     (sched_if.count),
-    .next_fixed     (sched_if.next_fixed),
+    .next_fixed     (sched_if.next_fixed[1:0]),
     .next_alu       (sched_if.next_alu),
     .next_split     (sched_if.next_split),
     .loads_used     (loads_used),
