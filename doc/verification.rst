@@ -1378,8 +1378,8 @@ Proof             Size                            Bound        CPU (s)   Planted
 rename_isolation  8 tags a class, 2 threads,      induction          25  caught
                   3 registers, 2 checkpoints
 rename_serial     The same, traffic on thread 0   depth 8            72  caught
-rename_partition  The same, traffic on thread 0   depth 9           194  2 caught
-rename_walk       The same                        cover 9            75  none (cover)
+rename_partition  The same, traffic on thread 0   depth 10          252  2 caught
+rename_walk       The same                        cover 10           41  none (cover)
 sched_bank        One bank of 4 entries, its 3    induction          76  3 caught
                   ports, 4 poison bits
 rob               dsc_rob with 4 rows of 4        depth 6            17  caught
@@ -1388,8 +1388,13 @@ rob               dsc_rob with 4 rows of 4        depth 6            17  caught
 rob_reuse         The same                        induction          31  caught
 ================  ==============================  ===========  ========  ===============
 
-The seven runs took 491 s of CPU and 401 s of wall time in all. Alone on an
-idle machine rename_partition took 92 s of CPU and rob 11 s.
+The seven runs took 491 s of CPU and 401 s of wall time in all at depth 9 of
+rename_partition and rename_walk. Alone on an idle machine rename_partition
+took 92 s of CPU and rob 11 s at that depth. Once the wrapper's resolution lane
+became the registered copy of a cycle-0 input, the walk moved one cycle later,
+and rename_partition at depth 10 took 252 s of CPU and rename_walk at depth 10
+about 41 s, measured by SymbiYosys runs of the two tasks at a load average of
+about 12.
 ``make formal-planted`` caught all nine planted bugs, one at a time, in 320 s
 of CPU and 536 s of wall time. ``FORMAL_TIMEOUT`` is set to 1,800 s so that a
 run on a loaded machine can end. The time on 2 idle cores was not measured.
@@ -1398,14 +1403,14 @@ rename_walk is a cover of the rename_partition wrapper at the same depth. It
 passes only when a walk's first map write and its last map write each reach
 the map within the depth, so a change that moves the walk later fails
 ``make formal`` rather than leaving the walk outside the proof. Both are
-reached in cycle 8: the branch without a checkpoint renames in cycle 3 while
-both checkpoints of the thread are held, its registered resolution in cycle 6
-starts the walk, the buffer reads the entries in cycle 7 and the map holds
-them in cycle 8. A walk read in two cycles ends in cycle 9 at the earliest,
-which a cover of the same wrapper at depth 13 showed, so walks of more than
-one read-out cycle are outside the depth (known issue rename_partition-walk).
-At depth 10 the proof's step 8 took about 4 minutes and its step 9 had not
-ended after 3 minutes at a load average of 15.
+reached in cycle 9: the branch without a checkpoint renames in cycle 3 while
+both checkpoints of the thread are held and leaves R3 in cycle 5, its
+registered resolution in cycle 7 starts the walk, the buffer reads the entries
+in cycle 8 and the map holds them in cycle 9. A cover at depth 13 found both
+writes in cycle 9 and none sooner. Before that change they were reached in
+cycle 8, and a walk read in two cycles ended in cycle 9 at the earliest, so
+such walks now end in cycle 10 or later, outside the depth (known issue
+rename_partition-walk).
 
 The ROB's induction of the age order, rob_ages, rob_group_ages and rob_order,
 runs in ``make formal`` beside the other proofs (section 10.5).

@@ -10,9 +10,9 @@ isolation: depth 4
 serial: mode bmc
 serial: depth 8
 partition: mode bmc
-partition: depth 9
+partition: depth 10
 walk: mode cover
-walk: depth 9
+walk: depth 10
 
 [engines]
 isolation: smtbmc yices
