@@ -179,7 +179,8 @@ replay-branch             A replayed trace branch that mispredicts, resolved at
 sweep-walk-release        A seed of the seed and rate sweep on the decode path with
                           resolutions held, in which a mispredict older than the
                           walked branch and without a checkpoint is accepted in
-                          the walk's last cycle (smt2 only, a known issue)
+                          the walk's last cycle, counted by c_walk_restart
+                          (smt2 only)
 ========================  =========================================================
 
 Beyond the fixed seeds, a sweep ran the uninstrumented models 156 times with
@@ -187,9 +188,13 @@ Beyond the fixed seeds, a sweep ran the uninstrumented models 156 times with
 on two test programs drawn at random, with a random seed and random initial
 state, wrong-path rates of 0.02 to 0.2 and load-miss rates of 0 to 0.3. Some
 runs added harness stalls (66), ``--branchy`` (18), ``--pair-resolutions``
-(18), ``--decode-only`` (15, smt2) or bank conflicts (11). All but one passed,
-and that one is kept as sweep-walk-release. The sweep's script is not kept,
-and make test runs only the failing seed.
+(18), ``--decode-only`` (15, smt2) or bank conflicts (11). All but one passed.
+In that one the walk-release property of dsc_ckpt_chk failed where an older
+resolution without a checkpoint, accepted in a walk's last cycle, started a
+new walk that kept commit paused, as the Engine Specification, section 6.5,
+requires. Every committed write matched Spike, so the property was corrected
+to allow the new walk, and the seed is kept as sweep-walk-release. The sweep's
+script is not kept, and make test runs only that seed.
 
 Every run ends with one block of figures. The counters are read over APB, over
 the measurement window where one is set (``--measure-from``,
