@@ -76,11 +76,12 @@ The tool flow and tool versions are described in `tools/README.rst`.
 | `make test VARIANT=smt2`       | Unit tests, harness tests and the top-level suites, ending with `N passed, N failed` |
 | `make test VARIANT=lite`       | The top-level suites of the lite build (the unit tests do not depend on the build) |
 | `make model`                   | Murphi models of the replay protocol (outside CI)      |
-| `make coverage`                | Line, branch and cover-point coverage of both builds' instrumented test runs (`make test COVERAGE=1`) |
+| `make coverage`                | Line, branch and cover-point coverage of the instrumented test runs of both builds (`make test COVERAGE=1`; which suites run instrumented is given in `doc/verification.rst`, section 8.5) |
 | `make formal`                  | Proofs of the invariants at the reduced configuration, each with its depth or induction |
 | `make formal-planted`          | Deliberate test bugs applied to copies, each of which its proof must catch (outside CI) |
 | `make mutants`                 | Deliberate one-line faults applied to copies, each run against its test |
 | `make synth`, `make pnr`       | Synthesis at full size and layout unit by unit (outside CI, see `syn/timing.rst`) |
+| `make pnr-signoff`             | The sign-off figures of the layouts in place, each corner timed with its own port clock latency |
 | `make gate-test`, `make gate-reset` | The synthesized netlist of the whole engine in a top-level suite against Spike, and started from X with its control outputs checked after reset (outside CI, after `make synth`) |
 | `.ci/run`                      | Installs what it uses, then lint, elab, the tests of both builds with coverage and the proofs, the coverage report and the mutants |
 
@@ -95,8 +96,11 @@ the builds that hold their units (the trace-cache cases in smt2 only). The
 resolution lanes are registered at the engine's boundary, and a load's cancel
 is matched against the scheduler a cycle before it acts. Line, branch and
 cover-point coverage is collected from the test runs of both builds, and the
-invariants are proved at a reduced size (`doc/verification.rst`, sections 9
-and 10). The
+invariants are proved at a reduced size, the ROB's commit order by induction
+and the register partition through a walk read in one cycle
+(`doc/verification.rst`, sections 9 and 10). The synthesized netlist of the
+whole engine passes a top-level suite against Spike and leaves reset with
+every control output known. The
 suites that still fail, every target not yet met and every weakness found are
 listed in `dv/known_issues.txt`, which `doc/verification.rst` includes. The
 state of each feature is given in section "Implementation Status" of
@@ -124,7 +128,7 @@ The following results were measured, each by the make target named.
 | Whole engine, synthesis before layout at 2.5 ns        | smt2 1,336,951 cells, worst slack -452 ps (missed), layout estimate +72 ps; lite -269 ps (missed) and +85 ps | `make synth`, `make synth VARIANT=lite` |
 | Synthesis of the units at 2.5 ns                       | `syn/timing.rst`                         | `make synth SYNTH_TOP=<unit>`      |
 | Synthesized netlist of the whole engine, full size     | top-qsort-sha passed, 189,862 commits against Spike in 56,953 cycles; every control output known from the first cycle after a one-edge reset from X | `make gate-test`, `make gate-reset` |
-| Layout of the units at both corners, 2.5 ns            | 7 of 11 units pass, routed with no fault and proved equal to their RTL (dsc_pm and dsc_free at full size); dsc_tc misses hold by 56.3 ps at BC, and after two attempts dsc_sched by 5.3 ps, dsc_tsel by 8.3 ps and dsc_tfill by 20.7 ps (both at full size, setup +235.0 and +53.1 ps at WC), each on an output checked against the slow tree's port clock latency | `make pnr`, `make pnr-<unit>` |
+| Layout of the units at both corners, 2.5 ns            | 11 of 11 units pass, routed with no fault and proved equal to their RTL (dsc_pm, dsc_free, dsc_tc, dsc_tsel and dsc_tfill at full size, six units at the reduced size of the proofs); dsc_pm, dsc_disp, dsc_sched, dsc_tsel, dsc_tfill and dsc_tc checked with each corner's own port clock latency, the other five on the earlier check; seven units laid out on sources before this round's changes | `make pnr`, `make pnr-<unit>`, `make pnr-signoff` |
 
 Timing at 2.5 ns is not yet closed before layout. The engine is laid out unit
 by unit, dsc_rob, dsc_ckpt, dsc_rat, dsc_disp, dsc_sched and dsc_replay at the
