@@ -1339,9 +1339,11 @@ failed assertion. The bugs of sched_bank and rob_reuse run in a bounded task
 of the same properties, because a failed induction step alone is no
 counterexample, and the bug of rename_isolation fails in its base case.
 rename_partition has a second bug, ckpt-walk-head, in the head restore of a
-walk. It is caught in step 8 by the assertion that no speculative mapping
-names a free tag, which shows that the depth reaches a walk's map writes. The
-bugs are given in the following table.
+walk. At depth 9 it was caught in step 8 by the assertion that no speculative
+mapping names a free tag, which showed that the depth reached a walk's map
+writes. Since the walk moved a cycle later, its run at depth 10 timed out
+after 1,800 s on a loaded machine without a verdict (known issue
+rename_partition-walk). The bugs are given in the following table.
 
 ===================  ================  ============  ===================================
 Id                   Proof             Unit          Bug
