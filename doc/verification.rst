@@ -107,6 +107,9 @@ branchy                   Data-dependent branches and indirect jumps, checkpoint
                           exhaustion
 random-0 to -15           Random harness timing and stalls, wrong-path rates of 0,
                           0.02, 0.06 and 0.15, random initial state
+random-trap               The trap and compressed-code programs of random-15 on
+                          a seed whose traps reach the last position of a commit
+                          group
 reset-rst                 rst_n alone in mid-traffic, an access in the first cycle
 reset-rst-2               The same on a seed with commits and a trace request in
                           the last cycle before rst_n
@@ -1017,7 +1020,10 @@ saves about 750 of their 1,964 instrumented CPU seconds for a plain model, and
 the longest suite, corner-simultaneous-walk, falls from 429 CPU seconds to
 about 265. A change that makes one of them the only suite to reach a point
 shows as a miss in ``make coverage``, and the suite then goes back to the
-instrumented model.
+instrumented model. sweep-walk-release, the only suite that reaches
+c_walk_restart, runs instrumented for that reason. After the bank room rule
+of thread select, random-15 no longer reached bin 5 of cp_trap_position, and
+random-trap, the same programs on seed 115, was added to reach it.
 
 In the lite build only the reset cover points, which must be reached in both
 builds, need the build's own data. Its suites run on the plain model but for

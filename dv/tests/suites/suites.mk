@@ -47,6 +47,8 @@ $(eval $(call top_suite,random-2,--t0 $(P)/qsort.elf --t1 $(P)/branchy-1000.elf 
   --expect-event mispredict-beside-notice,12))
 $(eval $(call top_suite,random-6,--t0 $(P)/fp.elf --t1 $(P)/sha.elf --spike --seed 13 --mispredict 0.06 --stall 0.3,13))
 $(eval $(call top_suite,random-15,--t0 $(P)/trap.elf --t1 $(P)/rvc.elf --spike --seed 14 --mispredict 0.15 --stall 0.2,14))
+# a trap at the last position of a commit group
+$(eval $(call top_suite,random-trap,--t0 $(P)/trap.elf --t1 $(P)/rvc.elf --spike --seed 115 --mispredict 0.15 --stall 0.2,115))
 
 # each reset alone in mid-traffic, then an access in its first cycle
 $(eval $(call top_suite,reset-rst,--t0 $(P)/qsort.elf --t1 $(P)/sha.elf --spike --seed 21 --mispredict 0.06 --reset-at 4000,21))
@@ -253,11 +255,12 @@ endif
 # build these are all but the reset suites, whose cover points must be reached
 # in both builds. In the smt2 build they are the long suites but branchy, as
 # no line, branch or cover point was reached by them alone once branchy, the
-# shortest to reach c_walk_start, stays instrumented.
+# shortest to reach c_walk_start, stays instrumented, and sweep-walk-release,
+# the only suite to reach c_walk_restart.
 ifeq ($(VARIANT),lite)
   PLAIN_SUITES := $(filter-out top-reset-rst top-reset-rst-2 top-reset-preset,$(TOP_SUITES))
 else
-  PLAIN_SUITES := $(filter-out top-branchy,$(TOP_LONG_SUITES))
+  PLAIN_SUITES := $(filter-out top-branchy top-sweep-walk-release,$(TOP_LONG_SUITES))
 endif
 
 # The harness checks itself against an in-order stand-in engine in any case.
