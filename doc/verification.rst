@@ -745,6 +745,34 @@ model's compile spread over 8 jobs. That is far below the length of the run,
 which is set by its total work. In the estimate the chain ends at 1,336 s,
 and the last instrumented smt2 suites end the run.
 
+A rehearsal of ``.ci/run`` with these changes, on a clean clone with an empty
+home folder and 8 cores, took 1,902 s, with a proof of other work on one core
+for its first 20 minutes. Its steps are given in the following table. Every
+step passed but the coverage report, which found two cover points at zero.
+
+===========  ==========  ====================================================
+Step         Time (s)    Note
+===========  ==========  ====================================================
+install              18  Packages and the simulator's venv
+lint-smt2            53  In front, with the tests and proofs behind
+elab-smt2             7
+lint-lite            57
+elab-lite            14
+test-smt2         1,883  90 passed, 1 known issue
+test-lite         1,590  42 passed
+formal            1,666  Beside the tests, ten proofs two at a time
+mutants             603  Beside the tests, 29 killed and 1 waived
+coverage              1  Two cover points at zero
+===========  ==========  ====================================================
+
+c_walk_restart is reached only by sweep-walk-release, which ran on the plain
+model, and bin 5 of cp_trap_position was no longer reached by random-15 once
+thread select took its bank room rule. sweep-walk-release now runs
+instrumented and random-trap was added (section 8.5), about 250 CPU seconds
+more. With their two runs added to the data of that rehearsal, ``make
+coverage`` passed. ``.ci/run`` was not run again, and the aim of 1,800 s stays
+missed (known issue ci-time).
+
 8.2 Top-Level Suites
 --------------------
 
