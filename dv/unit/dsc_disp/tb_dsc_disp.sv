@@ -343,7 +343,7 @@ module tb_dsc_disp;
         if (row_release[row]) begin
           row_free[row] = 1'b1;
           for (int t = 0; t < NumThreads; t++) begin
-            foreach (rows_of[t][k]) begin
+            for (int k = 0; k < rows_of[t].size(); k++) begin
               if (rows_of[t][k] == row) begin
                 rows_of[t].delete(k);
                 break;

@@ -99,14 +99,14 @@ module tb_dsc_free;
         byte is_held  [int];
         int  base;
         base = t * Share[c];
-        foreach (free_fifo[t][c][i]) begin
+        for (int i = 0; i < free_fifo[t][c].size(); i++) begin
           is_free[int'(free_fifo[t][c][i])] += 8'd1;
         end
         for (int r = 0; r < Regs[c]; r++) begin
           is_mapped[int'(spec_map[t][c][r])] += 8'd1;
           is_held[int'(arch_map[t][c][r])] += 8'd1;
         end
-        foreach (allocated[t][c][i]) begin
+        for (int i = 0; i < allocated[t][c].size(); i++) begin
           is_held[int'(allocated[t][c][i].tag)] += 8'd1;
         end
         for (int i = base; i < base + Share[c]; i++) begin
@@ -400,7 +400,7 @@ module tb_dsc_free;
         for (int r = 0; r < Regs[c]; r++) begin
           spec_map[restore_thread][c][r] = arch_map[restore_thread][c][r];
         end
-        foreach (allocated[restore_thread][c][i]) begin
+        for (int i = 0; i < allocated[restore_thread][c].size(); i++) begin
           spec_map[restore_thread][c][allocated[restore_thread][c][i].reg_index] =
               allocated[restore_thread][c][i].tag;
         end

@@ -514,10 +514,10 @@ module tb_dsc_rat;
         byte state [int];
         share = c ? FpPregsPerThr : IntPregsPerThr;
         base  = t * share;
-        foreach (free_fifo[t][c][i]) begin
+        for (int i = 0; i < free_fifo[t][c].size(); i++) begin
           state[int'(free_fifo[t][c][i].idx)] += 8'd1;
         end
-        foreach (allocated[t][c][i]) begin
+        for (int i = 0; i < allocated[t][c].size(); i++) begin
           state[int'(allocated[t][c][i].idx)] += 8'd1;
         end
         for (int r = 0; r < NumArchRegs; r++) begin

@@ -655,8 +655,8 @@ module tb_dsc_rob;
 
   task automatic model_flush(int t);
     if (!exp_row_release.exists(cyc + 1)) exp_row_release[cyc+1] = '0;
-    foreach (rows_q[t][i]) exp_row_release[cyc+1][rows_q[t][i]] = 1'b1;
-    foreach (queue_q[t][i]) stray_q.push_back(queue_q[t][i]);
+    for (int i = 0; i < rows_q[t].size(); i++) exp_row_release[cyc+1][rows_q[t][i]] = 1'b1;
+    for (int i = 0; i < queue_q[t].size(); i++) stray_q.push_back(queue_q[t][i]);
     rows_q[t].delete();
     queue_q[t].delete();
     tail_col[t] = RobCols;
@@ -675,7 +675,7 @@ module tb_dsc_rob;
       stray_q.push_back(queue_q[t].pop_back());
     end
     keep_rows = 0;
-    foreach (rows_q[t][i]) begin
+    for (int i = 0; i < rows_q[t].size(); i++) begin
       if (rows_q[t][i] == brow) keep_rows = i + 1;
     end
     if (!exp_row_release.exists(cyc + 1)) exp_row_release[cyc+1] = '0;
@@ -1012,7 +1012,7 @@ module tb_dsc_rob;
         end
         if (resolve_lane.valid[k]) continue;
       end
-      foreach (queue_q[k][i]) begin
+      for (int i = 0; i < queue_q[k].size(); i++) begin
         Uop u = queue_q[k][i];
         if (u.needs_res && !u.res_sent && cyc >= u.res_plan && cyc >= u.disp_cycle + 4
             && $urandom_range(

@@ -514,7 +514,7 @@ module tb_dsc_sched;
     endfunction
 
     function automatic void mark_done(thread_t thread, age_t age);
-      foreach (robq[thread][k]) begin
+      for (int k = 0; k < robq[thread].size(); k++) begin
         if (robq[thread][k].age == age && !robq[thread][k].done) begin
           robq[thread][k].done = 1'b1;
           return;
@@ -1175,7 +1175,7 @@ module tb_dsc_sched;
       for (int t = 0; t < NumThreads; t++) begin
         if (cur_fvalid[t]) begin
           rob_t kept[$];
-          foreach (robq[t][k]) begin
+          for (int k = 0; k < robq[t].size(); k++) begin
             if (!squashes(
                     cur_fvalid, cur_fall, cur_fage[0], cur_fage[1], thread_t'(t), robq[t][k].age
                 ))
@@ -1472,7 +1472,8 @@ module tb_dsc_sched;
   function automatic bit bcast_in(int tag_idx, longint when);
     int slot = tag_idx;
     if (!m.bcast_log.exists(slot)) return 1'b0;
-    foreach (m.bcast_log[slot][k]) if (m.bcast_log[slot][k] == when) return 1'b1;
+    for (int k = 0; k < m.bcast_log[slot].size(); k++)
+      if (m.bcast_log[slot][k] == when) return 1'b1;
     return 1'b0;
   endfunction
 

@@ -385,7 +385,7 @@ module tb_dsc_tfill;
 
   // Block the scoreboard matches to an install of the thread
   function automatic int presented_block(int t);
-    foreach (thread_blocks[t][i]) begin
+    for (int i = 0; i < thread_blocks[t].size(); i++) begin
       automatic int cand = thread_blocks[t][i];
       if (installable(cand) && !blocks[cand].installed) return cand;
       if (!blocks[cand].dropped && !blocks[cand].malformed && !blocks[cand].installed &&
@@ -626,7 +626,7 @@ module tb_dsc_tfill;
 
     // A group captured with a flush or mispredict of its thread is not kept
     if (capture_if.valid && (flush_if.valid[capture_if.thread] || resolve_if.valid[capture_if.thread])) begin
-      foreach (inflight[cap_thread][i])
+      for (int i = 0; i < inflight[cap_thread].size(); i++)
         if (inflight[cap_thread][i].cycle == cycle && inflight[cap_thread][i].block >= 0)
           blocks[inflight[cap_thread][i].block].dropped = 1;
     end
@@ -735,7 +735,8 @@ module tb_dsc_tfill;
 
   task automatic reset_model();
     for (int t = 0; t < NumThreads; t++) begin
-      foreach (inflight[t][i]) if (inflight[t][i].block >= 0) blocks[inflight[t][i].block].dropped = 1;
+      for (int i = 0; i < inflight[t].size(); i++)
+        if (inflight[t][i].block >= 0) blocks[inflight[t][i].block].dropped = 1;
       inflight[t].delete();
       abandon(t);
     end
@@ -761,7 +762,7 @@ module tb_dsc_tfill;
   task automatic lost(int t);
     n_overflows++;
     if (!allow_overflow) fail("capture buffer overflowed in a run that must not");
-    foreach (inflight[t][i])
+    for (int i = 0; i < inflight[t].size(); i++)
       if (inflight[t][i].cycle == cycle - 1 && inflight[t][i].block >= 0) blocks[inflight[t][i].block].dropped = 1;
   endtask
 

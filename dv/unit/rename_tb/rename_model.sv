@@ -219,7 +219,8 @@ package rename_model_pkg;
         free_list[thread][u.cls].push_front(tag);
       end
       spec_map[thread] = arch_map[thread];
-      foreach (window[thread][i]) if (window[thread][i].has_dst) spec_map[thread][window[thread][i].index] = window[thread][i].tag;
+      for (int i = 0; i < window[thread].size(); i++)
+        if (window[thread][i].has_dst) spec_map[thread][window[thread][i].index] = window[thread][i].tag;
 
       // Younger checkpoints are freed, the rest keep their unresolved branches
       foreach (records[r]) begin
@@ -230,7 +231,7 @@ package rename_model_pkg;
         end
         records[r].pending = 0;
         records[r].open = 1'b0;
-        foreach (window[thread][i]) begin
+        for (int i = 0; i < window[thread].size(); i++) begin
           if (window[thread][i].ckpt_record == r && window[thread][i].needs_resolve && !window[thread][i].resolved)
             records[r].pending++;
         end

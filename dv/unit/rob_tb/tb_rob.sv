@@ -587,7 +587,7 @@ module tb_rob;
     while (force_later.size() > 0) force_q.push_front(force_later.pop_back());
     if (hold_completions > 0 || complete_rate == 0) return;
     for (int t = 0; t < NumThreads; t++)
-      foreach (prog[t][i])
+      for (int i = 0; i < prog[t].size(); i++)
         if (prog[t][i].comp_cycle == NoCycle && prog[t][i].disp_cycle <= c - CompleteAfterDispatch) begin
           bit listed = 1'b0;
           foreach (c_uops[j]) if (c_uops[j] == prog[t][i]) listed = 1'b1;
@@ -682,7 +682,7 @@ module tb_rob;
   function automatic view_t view_of(int t, int last_disp);
     view_t v;
     v = '0;
-    foreach (prog[t][i]) if (prog[t][i].disp_cycle <= last_disp) begin
+    for (int i = 0; i < prog[t].size(); i++) if (prog[t][i].disp_cycle <= last_disp) begin
       if (!v.head_valid) v.head_age = prog[t][i].e.age;
       v.head_valid = 1'b1;
       v.live++;
@@ -1051,7 +1051,7 @@ module tb_rob;
     spec_map[t] = arch_map[t];
     foreach (used[i]) used[i] = 1'b0;
     for (int r = 0; r < NumArchRegs; r++) used[tag_index(arch_map[t][r])] = 1'b1;
-    foreach (prog[t][i]) if (is_renamed(prog[t][i].e.dst)) begin
+    for (int i = 0; i < prog[t].size(); i++) if (is_renamed(prog[t][i].e.dst)) begin
       spec_map[t][map_index(prog[t][i].e.dst.areg)] = prog[t][i].e.dst_tag.tag;
       used[tag_index(prog[t][i].e.dst_tag.tag)] = 1'b1;
     end
@@ -1369,10 +1369,11 @@ module tb_rob;
 
   // Complete seqs first..last of thread t in one cycle, with an exception at seq bad
   task automatic force_complete_thread(int t, int first, int last, int bad);
-    foreach (prog[t][i]) if (prog[t][i].seq >= first && prog[t][i].seq <= last) begin
-      if (prog[t][i].seq == bad) prog[t][i].fail_exception = 1'b1;
-      force_q.push_back(prog[t][i]);
-    end
+    for (int i = 0; i < prog[t].size(); i++)
+      if (prog[t][i].seq >= first && prog[t][i].seq <= last) begin
+        if (prog[t][i].seq == bad) prog[t][i].fail_exception = 1'b1;
+        force_q.push_back(prog[t][i]);
+      end
   endtask
 
   // Same register written several times inside one group, both classes
@@ -1432,7 +1433,8 @@ module tb_rob;
       request(t, FuAlu, xreg(3));
       close_bundle(2);
       wait_cycles(4);
-      foreach (prog[t][i]) if (prog[t][i].seq == first + 1) prog[t][i].fail_mispredict = 1'b1;
+      for (int i = 0; i < prog[t].size(); i++)
+        if (prog[t][i].seq == first + 1) prog[t][i].fail_mispredict = 1'b1;
       if (round < 6) begin
         // Branch and younger uops first, the older uop later
         force_complete_thread(t, first + 1, first + 4, -1);
@@ -1463,7 +1465,7 @@ module tb_rob;
       for (int i = 0; i < 6; i++) request(t, FuLoad, xreg(2 + i));
       close_bundle(6);
       wait_cycles(6);
-      foreach (prog[t][i]) begin
+      for (int i = 0; i < prog[t].size(); i++) begin
         if (prog[t][i].seq == first + 5 || prog[t][i].seq == first + 9) prog[t][i].fail_mispredict = 1'b1;
         if (prog[t][i].seq == first + 12) prog[t][i].fail_exception = 1'b1;
       end
@@ -1493,7 +1495,8 @@ module tb_rob;
       request(t, FuAlu, xreg(5));
       close_bundle(4);
       wait_cycles(4);
-      foreach (prog[t][i]) if (prog[t][i].seq == first + 2) prog[t][i].fail_mispredict = 1'b1;
+      for (int i = 0; i < prog[t].size(); i++)
+        if (prog[t][i].seq == first + 2) prog[t][i].fail_mispredict = 1'b1;
       force_complete_thread(t, first, first, first);
       wait_cycles(delay);
       force_complete_thread(t, first + 2, first + 3, -1);
@@ -1543,7 +1546,8 @@ module tb_rob;
       while (req_bundle_q.size() > 0) wait_cycles(1);
       wait_cycles(4);
       branch = null;
-      foreach (prog[t][i]) if (prog[t][i].seq == walk_branch_seq) branch = prog[t][i];
+      for (int i = 0; i < prog[t].size(); i++)
+        if (prog[t][i].seq == walk_branch_seq) branch = prog[t][i];
       if (branch == null || branch.e.ckpt.valid) begin
         fail("walk case: branch not dispatched without a checkpoint");
         break;
@@ -1555,7 +1559,7 @@ module tb_rob;
       // Cycle 1: start the walk and pause commit of the thread
       walk_expect.delete();
       walk_keep_expect = '0;
-      foreach (prog[t][i]) begin
+      for (int i = 0; i < prog[t].size(); i++) begin
         Uop u = prog[t][i];
         walk_lane_t w;
         if (age_younger(u.e.age, branch.e.age)) break;

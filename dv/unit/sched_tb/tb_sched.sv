@@ -622,7 +622,7 @@ module tb_sched;
   endfunction
 
   function automatic int oldest_live(int t);
-    foreach (order_q[t][i]) begin
+    for (int i = 0; i < order_q[t].size(); i++) begin
       Rec r = rec[order_q[t][i]];
       if (!r.committed && !r.squashed) return r.seq;
     end
@@ -644,7 +644,7 @@ module tb_sched;
     end else if (random_traffic && random_flush_rate > 0 && $urandom_range(0, 999) < random_flush_rate) begin
       int t = $urandom_range(0, NumThreads - 1);
       int live[$];
-      foreach (order_q[t][i]) begin
+      for (int i = 0; i < order_q[t].size(); i++) begin
         Rec r = rec[order_q[t][i]];
         if (!r.committed && !r.squashed) live.push_back(r.seq);
       end
@@ -677,7 +677,8 @@ module tb_sched;
         rob_if.head_valid[t] = 1'b1;
         rob_if.head_age[t] = rec[s].age;
       end
-      foreach (order_q[t][i]) if (!rec[order_q[t][i]].committed && !rec[order_q[t][i]].squashed) held++;
+      for (int i = 0; i < order_q[t].size(); i++)
+        if (!rec[order_q[t][i]].committed && !rec[order_q[t][i]].squashed) held++;
       rob_if.uops_held[t] = 8'(held);
     end
     for (int row = 0; row < RobRows; row++)
@@ -1338,7 +1339,8 @@ module tb_sched;
     // Squash
     if (flush_now) begin
       int order[$];
-      foreach (order_q[flush_thread][i]) order.push_front(order_q[flush_thread][i]);
+      for (int i = 0; i < order_q[flush_thread].size(); i++)
+        order.push_front(order_q[flush_thread][i]);
       foreach (order[i]) begin
         Rec r = rec[order[i]];
         if (r.committed || r.squashed || !pending_squash(r)) continue;
@@ -1396,7 +1398,7 @@ module tb_sched;
   function automatic void commit_step(int c);
     for (int t = 0; t < NumThreads; t++) begin
       int n = 0;
-      foreach (order_q[t][i]) begin
+      for (int i = 0; i < order_q[t].size(); i++) begin
         Rec r = rec[order_q[t][i]];
         int row;
         if (r.committed || r.squashed) continue;
