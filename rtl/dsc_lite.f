@@ -6,6 +6,7 @@
 
 // Package and interfaces
 pkg/dsc_pkg.sv
+pkg/dsc_ckpt_pkg.sv
 if/dsc_alloc_if.sv
 if/dsc_avail_if.sv
 if/dsc_bundle_if.sv
@@ -45,6 +46,8 @@ pm/dsc_pm.sv
 rename/dsc_free_list.sv
 rename/dsc_free.sv
 rename/dsc_rat.sv
+rename/dsc_ckpt_walk.sv
+rename/dsc_ckpt_merge.sv
 rename/dsc_ckpt.sv
 rename/dsc_rename.sv
 sched/dsc_disp_ready.sv

@@ -33,6 +33,7 @@ opt_clean
 
 [file files.f]
 rtl/pkg/dsc_pkg.sv
+rtl/pkg/dsc_ckpt_pkg.sv
 dsc_fv_pkg.sv
 rtl/if/dsc_alloc_if.sv
 rtl/if/dsc_avail_if.sv
@@ -48,6 +49,8 @@ rtl/if/dsc_walk_if.sv
 rtl/rename/dsc_free_list.sv
 rtl/rename/dsc_free.sv
 rtl/rename/dsc_rat.sv
+rtl/rename/dsc_ckpt_walk.sv
+rtl/rename/dsc_ckpt_merge.sv
 rtl/rename/dsc_ckpt.sv
 rtl/rename/dsc_rename.sv
 rtl/rob/dsc_rob_map.sv

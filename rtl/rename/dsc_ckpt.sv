@@ -4,6 +4,7 @@
 
 module dsc_ckpt
   import dsc_pkg::*;
+  import dsc_ckpt_pkg::*;
 (
     input logic                 clk,
     input logic                 rst_n,
@@ -16,9 +17,6 @@ module dsc_ckpt
           dsc_event_if.ckpt     events
 );
 
-  localparam int IntPtrWidth = $clog2(IntPregsPerThr);
-  localparam int FpPtrWidth = $clog2(FpPregsPerThr);
-
   // Current trace checkpoint of one line parity
   typedef struct packed {
     logic     valid;
@@ -30,14 +28,6 @@ module dsc_ckpt
     map_write_t            dst;
     logic [TraceExits-1:0] last_writer;
   } slot_entry_t;
-
-  // Stored slot record: bit k of merge is set when a repair at exit k takes
-  // the slot's tag into the map entry at index
-  typedef struct packed {
-    logic [ArchIndexWidth-1:0] index;
-    ptag_t                     tag;
-    logic [TraceExits-1:0]     merge;
-  } slot_store_t;
 
   // Heads of one exit, on their way into the entry
   typedef struct packed {
@@ -80,37 +70,16 @@ module dsc_ckpt
   logic [NumThreads-1:0] hold;
   logic [NumThreads-1:0] walk_request;
 
-  // Threads waiting for the walk port, and the port
-  logic [NumThreads-1:0] walk_wait_q;
-  logic [NumThreads-1:0] walk_waiting;
-  rob_id_t [NumThreads-1:0] walk_last_q;
+  // Kills of the walk port, and the port
+  logic [NumThreads-1:0] full_flush;
   logic [NumThreads-1:0] recovery_kill;
   logic [NumThreads-1:0] start_kill;
-  logic walk_active_q;
-  thread_t walk_thread_q;
-  thread_t walk_served_q;
-  heads_t walk_head_q;
+  logic [NumThreads-1:0] walk_wait;
+  logic walk_active;
+  thread_t walk_thread;
   heads_t walk_head_next;
-  logic [CkptsPerThread-1:0] walk_keep_q;
   logic walk_end;
   logic [CkptsPerThread-1:0] walk_keep;
-
-  // ===========================================================================
-  // Head arithmetic
-  // ===========================================================================
-
-  function automatic logic [7:0] int_advance(logic [IntPtrWidth-1:0] ptr, logic [4:0] step);
-    return 8'(IntPtrWidth'(ptr + IntPtrWidth'(step)));
-  endfunction
-
-  function automatic logic [7:0] fp_advance(logic [FpPtrWidth-1:0] ptr, logic [4:0] step);
-    logic [FpPtrWidth:0] sum;
-    sum = {1'b0, ptr} + (FpPtrWidth + 1)'(step);
-    if (sum >= (FpPtrWidth + 1)'(FpPregsPerThr)) begin
-      sum = sum - (FpPtrWidth + 1)'(FpPregsPerThr);
-    end
-    return 8'(sum);
-  endfunction
 
   // ===========================================================================
   // R1 requests
@@ -328,63 +297,38 @@ module dsc_ckpt
     logic r1_here;
     logic record_here;
     logic capture_here;
-    logic full_flush;
     logic res_squashed;
     logic res_ok;
     logic res_held;
     logic res_here;
     ckpt_ref_t res_ckpt;
     logic res_mispredict;
-    logic walk_owner;
     logic [CkptsPerThread-1:0] take_first;
     logic [CkptsPerThread-1:0] take_second;
 
     assign r1_here = r1_go && r1_thread == thread_t'(t);
     assign record_here = record_go_q && record_thread_q == thread_t'(t);
     assign capture_here = record_thread_q == thread_t'(t);
-    assign full_flush = flush.valid[t] && flush.all[t];
+    assign full_flush[t] = flush.valid[t] && flush.all[t];
     assign res_ckpt = resolve.res[t].ckpt;
     assign res_mispredict = resolve.res[t].mispredict;
 
     // The registered lane was filtered against older flushes in its own
     // cycle, so only this cycle's full flush can squash it. The partial flush
     // of this cycle is the lane's own.
-    assign res_squashed = full_flush;
+    assign res_squashed = full_flush[t];
     assign res_ok = resolve.valid[t] && !res_squashed;
     assign res_held = res_ckpt.valid && used_q[t][res_ckpt.id];
     assign res_here = res_ok && res_held;
 
     assign repair_start[t] = res_here && res_mispredict;
     assign walk_request[t] = res_ok && res_mispredict && !res_held;
-    assign recovery_kill[t] = repair_start[t] || walk_request[t] || full_flush;
-    assign start_kill[t] = repair_start[t] || full_flush;
-
-    assign walk_owner = walk_active_q && walk_thread_q == thread_t'(t);
-    assign walk_waiting[t] = walk_request[t] || walk_wait_q[t];
-    assign walk.pause[t] = walk_waiting[t] || walk_owner;
+    assign recovery_kill[t] = repair_start[t] || walk_request[t] || full_flush[t];
+    assign start_kill[t] = repair_start[t] || full_flush[t];
 
     // The partial flush squashes R1 to R3 in repair cycle 1, so a repair
     // needs no hold and thread select can pick the thread's next bundle
     assign hold[t] = walk.pause[t];
-
-    // A newer recovery of the thread replaces a waiting or running walk
-    always_ff @(posedge clk) begin
-      if (!rst_n || full_flush) begin
-        walk_wait_q[t] <= 1'b0;
-      end else if (walk.start && walk.thread == thread_t'(t)) begin
-        walk_wait_q[t] <= 1'b0;
-      end else if (walk_request[t]) begin
-        walk_wait_q[t] <= 1'b1;
-      end else if (repair_start[t]) begin
-        walk_wait_q[t] <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (walk_request[t]) begin
-        walk_last_q[t] <= resolve.res[t].rob_id;
-      end
-    end
 
     // =========================================================================
     // Record stage
@@ -516,11 +460,11 @@ module dsc_ckpt
         // frees at its end every checkpoint that no unresolved branch up to
         // the mispredicted one names, which are those taken after it.
         release_younger = repair_start[t] && older_q[t][res_ckpt.id][c];
-        release_walked = walk_end && walk_thread_q == thread_t'(t) && !walk_keep[c];
+        release_walked = walk_end && walk_thread == thread_t'(t) && !walk_keep[c];
       end
 
       always_ff @(posedge clk) begin
-        if (!rst_n || full_flush) begin
+        if (!rst_n || full_flush[t]) begin
           used_q[t][c]    <= 1'b0;
           open_q[t][c]    <= 1'b0;
           pending_q[t][c] <= '0;
@@ -660,7 +604,7 @@ module dsc_ckpt
       end
 
       always_ff @(posedge clk) begin
-        if (!rst_n || full_flush || repair_start[t] || walk_request[t]) begin
+        if (!rst_n || full_flush[t] || repair_start[t] || walk_request[t]) begin
           line_q[t][p] <= '0;
         end else if (ends) begin
           line_q[t][p] <= '0;
@@ -677,77 +621,74 @@ module dsc_ckpt
   // Repair merge
   // ===========================================================================
 
-  // A trace checkpoint's map takes, for each register, the slot at or before
-  // the exit whose last-writer bit for that exit is set, and its heads are
-  // those formed for the exit. The entry and the slots are selected by the
-  // lane of cycle 0 and registered, so the repair of cycle 1 only chooses
-  // between them and a walk's start. The entry read is the same in both
-  // cycles, because an exit's records and heads are written by the time its
-  // uop leaves R3, and the lane of cycle 0 comes after the uop has issued.
-  map_t   [NumThreads-1:0] repair_map_q;
-  heads_t [NumThreads-1:0] repair_heads_q;
+  ckpt_ref_t [NumThreads-1:0] early_ckpt;
+  map_t      [NumThreads-1:0] repair_map;
+  heads_t    [NumThreads-1:0] repair_heads;
 
-  for (genvar t = 0; t < NumThreads; t++) begin : g_repair
-    ckpt_id_t entry;
-    logic [1:0] exit_index;
+  for (genvar t = 0; t < NumThreads; t++) begin : g_early
+    assign early_ckpt[t] = resolve.early_res[t].ckpt;
+  end
 
-    assign entry      = resolve.early_res[t].ckpt.id;
-    assign exit_index = resolve.early_res[t].ckpt.exit;
+  dsc_ckpt_merge u_merge (
+      .clk             (clk),
+      .early_ckpt      (early_ckpt),
+      .entry_map       (map_q),
+      .entry_heads     (heads_q),
+      .entry_trace     (trace_q),
+      .entry_slot      (slot_q),
+      .entry_exit_heads(exit_heads_q),
+      .repair_map      (repair_map),
+      .repair_heads    (repair_heads),
+      .overlap         (merge_overlap)
+  );
 
-    // At most one slot is the last writer of a register at an exit, so the
-    // slots are merged by an OR without priority
-    logic [NumArchRegs-1:0] merge_hit;
-    logic [NumArchRegs-1:0] merge_again;
-    map_t merge_tag;
-    map_t repair_map;
-    heads_t repair_heads;
+  // ===========================================================================
+  // Walk
+  // ===========================================================================
 
-    always_comb begin
-      merge_hit   = '0;
-      merge_again = '0;
-      merge_tag   = '0;
-      for (int k = 0; k < TraceSlots; k++) begin
-        slot_store_t slot;
-        slot = slot_q[t][entry][k];
-        for (int r = 0; r < NumArchRegs; r++) begin
-          if (slot.merge[exit_index] && slot.index == ArchIndexWidth'(r)) begin
-            merge_again[r] = merge_again[r] || merge_hit[r];
-            merge_hit[r]   = 1'b1;
-            merge_tag[r]   = merge_tag[r] | slot.tag;
-          end
-        end
-      end
-    end
+  rob_id_t [NumThreads-1:0] resolve_rob_id;
 
-    always_comb begin
-      repair_map   = map_q[t][entry];
-      repair_heads = heads_q[t][entry];
-      if (trace_q[t][entry]) begin
-        for (int r = 0; r < NumArchRegs; r++) begin
-          if (merge_hit[r]) begin
-            repair_map[r] = merge_tag[r];
-          end
-        end
-        repair_heads = exit_heads_q[t][entry][exit_index];
-      end
-    end
+  for (genvar t = 0; t < NumThreads; t++) begin : g_resolve
+    assign resolve_rob_id[t] = resolve.res[t].rob_id;
+  end
 
-    always_ff @(posedge clk) begin
-      repair_map_q[t]   <= repair_map;
-      repair_heads_q[t] <= repair_heads;
-      merge_overlap[t]  <= trace_q[t][entry] && (merge_again != '0);
-    end
+  dsc_ckpt_walk u_walk (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .walk_request  (walk_request),
+      .repair_start  (repair_start),
+      .full_flush    (full_flush),
+      .recovery_kill (recovery_kill),
+      .start_kill    (start_kill),
+      .resolve_rob_id(resolve_rob_id),
+      .walk          (walk),
+      .walk_write    (ckpt.walk_write),
+      .walk_wait     (walk_wait),
+      .walk_active   (walk_active),
+      .walk_thread   (walk_thread),
+      .walk_end      (walk_end),
+      .walk_keep     (walk_keep),
+      .walk_head_next(walk_head_next)
+  );
 
+  assign ckpt.walk        = walk_active;
+  assign ckpt.walk_thread = walk_thread;
+
+  // ===========================================================================
+  // Restore
+  // ===========================================================================
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_restore
     // A walk starts from the architectural map and the commit heads
     always_comb begin
-      ckpt.restore_map[t] = repair_map_q[t];
+      ckpt.restore_map[t] = repair_map[t];
       if (walk_request[t]) begin
         ckpt.restore_map[t] = flush.arch_map[t];
       end
     end
 
     always_comb begin
-      heads.restore_head[t] = repair_heads_q[t];
+      heads.restore_head[t] = repair_heads[t];
       if (walk_request[t]) begin
         heads.restore_head[t] = walk.commit_head[t];
       end else if (!repair_start[t]) begin
@@ -757,87 +698,12 @@ module dsc_ckpt
 
     assign ckpt.restore[t] = repair_start[t] || walk_request[t];
     assign heads.restore[t] = repair_start[t] || walk_request[t] ||
-        (walk_active_q && walk_thread_q == thread_t'(t));
+        (walk_active && walk_thread == thread_t'(t));
     assign events.repair[t] = repair_start[t];
     assign events.walk[t] = walk_request[t];
     assign events.walk_busy[t] = walk.pause[t];
   end
 
   assign ckpt.hold = hold;
-
-  // ===========================================================================
-  // Walk
-  // ===========================================================================
-
-  // One walk runs at a time. A waiting thread takes the port in the cycle
-  // after the running walk ends, the threads alternating when both wait.
-  thread_t walk_pick;
-  logic walk_any;
-
-  always_comb begin
-    walk_any = (walk_waiting != '0) && !walk_active_q;
-    if (walk_waiting[0] && walk_waiting[1]) begin
-      walk_pick = !walk_served_q;
-    end else begin
-      walk_pick = walk_waiting[1];
-    end
-  end
-
-  // A walk requested this cycle starts at once on a free port
-  assign walk.start  = walk_any;
-  assign walk.thread = walk_pick;
-  assign walk.last   = walk_request[walk_pick] ? resolve.res[walk_pick].rob_id
-      : walk_last_q[walk_pick];
-
-  // Entries read out by the reorder buffer, oldest first
-  always_comb begin
-    logic [2:0] int_step;
-    logic [2:0] fp_step;
-    int_step = '0;
-    fp_step  = '0;
-    for (int i = 0; i < WalkWidth; i++) begin
-      ckpt.walk_write[i] = walk.lane[i];
-      ckpt.walk_write[i].valid = walk.lane_valid[i] && walk.lane[i].valid;
-      if (ckpt.walk_write[i].valid) begin
-        if (walk.lane[i].areg.fp) begin
-          fp_step = fp_step + 3'd1;
-        end else begin
-          int_step = int_step + 3'd1;
-        end
-      end
-    end
-    walk_head_next.int_ptr = int_advance(walk_head_q.int_ptr[IntPtrWidth-1:0], 5'(int_step));
-    walk_head_next.fp_ptr  = fp_advance(walk_head_q.fp_ptr[FpPtrWidth-1:0], 5'(fp_step));
-  end
-
-  assign ckpt.walk        = walk_active_q;
-  assign ckpt.walk_thread = walk_thread_q;
-
-  assign walk_keep        = walk_keep_q | walk.keep;
-  assign walk_end         = walk_active_q && walk.done && !recovery_kill[walk_thread_q];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      walk_active_q <= 1'b0;
-      walk_thread_q <= '0;
-      walk_served_q <= '0;
-    end else if (walk_any) begin
-      walk_active_q <= !start_kill[walk_pick];
-      walk_thread_q <= walk_pick;
-      walk_served_q <= walk_pick;
-    end else if (walk_active_q && (walk.done || recovery_kill[walk_thread_q])) begin
-      walk_active_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (walk_any) begin
-      walk_head_q <= walk.commit_head[walk_pick];
-      walk_keep_q <= '0;
-    end else if (walk_active_q) begin
-      walk_head_q <= walk_head_next;
-      walk_keep_q <= walk_keep;
-    end
-  end
 
 endmodule

@@ -34,6 +34,6 @@ bind dsc_ckpt dsc_ckpt_cover u_ckpt_cover (
     .rst_n      (rst_n),
     .res_valid  (resolve.valid),
     .res        (resolve.res),
-    .walk_active(walk_active_q),
-    .walk_thread(walk_thread_q)
+    .walk_active(walk_active),
+    .walk_thread(walk_thread)
 );

@@ -7,10 +7,12 @@ dsc_ckpt_SEEDS   ?= 1 2 3
 dsc_ckpt_VFLAGS  := --binary -j 8 --timing --assert --x-initial unique -Wno-fatal \
                     -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
                     --top-module tb_dsc_ckpt -Mdir $(dsc_ckpt_BUILD)/obj
-dsc_ckpt_SOURCES := rtl/pkg/dsc_pkg.sv dv/unit/dsc_tb_pkg.sv \
+dsc_ckpt_SOURCES := rtl/pkg/dsc_pkg.sv rtl/pkg/dsc_ckpt_pkg.sv dv/unit/dsc_tb_pkg.sv \
                     rtl/if/dsc_bundle_if.sv rtl/if/dsc_ckpt_if.sv rtl/if/dsc_event_if.sv \
                     rtl/if/dsc_flush_if.sv rtl/if/dsc_head_if.sv rtl/if/dsc_resolve_if.sv \
                     rtl/if/dsc_walk_if.sv \
+                    rtl/rename/dsc_ckpt_walk.sv \
+                    rtl/rename/dsc_ckpt_merge.sv \
                     rtl/rename/dsc_ckpt.sv \
                     rtl/rename/dsc_ckpt_chk.sv \
                     rtl/rename/dsc_ckpt_cover.sv \

@@ -6,6 +6,7 @@ rename_tb_build   := build/unit/rename_tb
 rename_tb_seeds   ?= 1 4
 rename_tb_sources := \
 	rtl/pkg/dsc_pkg.sv \
+	rtl/pkg/dsc_ckpt_pkg.sv \
 	dv/unit/dsc_tb_pkg.sv \
 	$(sort $(wildcard rtl/if/dsc_*_if.sv)) \
 	$(sort $(wildcard rtl/lib/*.sv)) \
