@@ -235,7 +235,10 @@ package rename_model_pkg;
           if (window[thread][i].ckpt_record == r && window[thread][i].needs_resolve && !window[thread][i].resolved)
             records[r].pending++;
         end
-        if (records[r].pending == 0) free_record(r, cycle);
+
+        // A checkpoint left with no unresolved exit loses its bits in cycle 1
+        // and is freed a cycle later than the younger ones
+        if (records[r].pending == 0) free_record(r, cycle + 1);
       end
     endfunction
 
