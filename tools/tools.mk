@@ -145,4 +145,3 @@ $(addprefix eqcheck-,$(PNR_UNITS)): eqcheck-%: FORCE
 # =============================================================================
 
 include tools/sva.mk
-include tools/formal_sim.mk
