@@ -41,7 +41,10 @@ The load replay protocol is also model-checked by two Murphi models
 
 The unit tests are listed in the following table. Each is run by
 ``make test-<name>``. No unit testbench depends on the build, so ``make test``
-runs them with ``VARIANT=smt2`` only.
+runs them with ``VARIANT=smt2`` only. ``make sva``, outside CI, runs every
+unit testbench in the simulator as well, on seeds 1 and 2, tb_rob with its
+random_predicted case and tb_sched with its random case, so that every bound
+checker also runs there.
 
 ===============  ===========================================================
 Test             What it checks
@@ -1539,9 +1542,8 @@ counterexample is found in step 6. With both invariants on ages asserted in
 one task, its induction step had not ended after 16 minutes with Bitwuzla or
 10 minutes with Yices, and abc pdr had not converged after 10 minutes.
 
-The checkers run under the simulator in ``tb_dsc_sched``, ``tb_sched``,
-``tb_dsc_rob`` and ``tb_rob`` (``make sva``) as well as under Verilator in the
-unit tests of the same names.
+The checkers run under the simulator in every unit testbench (``make sva``)
+as well as under Verilator in the unit tests of section 2.
 
 ======================
 11 Gate-Level Runs
