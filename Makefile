@@ -166,12 +166,12 @@ else
 endif
 TESTS := $(strip $(UNIT_TESTS) $(TOP_TESTS) $(EXTRA_TESTS))
 
-# Scheduling. Each top-level model is built once, ahead of the suites that
-# share it. With COVERAGE=1 the suites of PLAIN_SUITES run on the plain model
-# and the others on the instrumented one. The unit testbenches run in a lane of
-# their own, UNIT_JOBS at a time, at the suites' priority, because at a lower
-# one the instrumented builds of the coverage run starved behind the suites and
-# timed out. The longest tests start first.
+# Scheduling. With COVERAGE=1 the suites of PLAIN_SUITES run on the plain
+# model and the others on the instrumented one. Each model's suites run in a
+# lane that builds the model and then starts them longest first. The unit
+# testbenches run in a lane of their own, UNIT_JOBS at a time, at the suites'
+# priority, because at a lower one the instrumented builds of the coverage run
+# starved behind the suites and timed out.
 UNIT_JOBS ?= 4
 FIRST_TESTS := $(TOP_LONG_SUITES) test-rename_tb test-dsc_rat test-sched_tb test-dsc_sched
 LANE_TESTS := $(UNIT_TESTS) $(EXTRA_TESTS)
@@ -180,8 +180,10 @@ PLAIN_RUNS := $(if $(filter 1,$(COVERAGE)),$(filter $(PLAIN_SUITES),$(MODEL_TEST
 in_order = $(foreach name,$(FIRST_TESTS),$(filter $(name),$(1))) $(filter-out $(FIRST_TESTS),$(1))
 result_files = $(addprefix $(TEST_DIR)/,$(addsuffix .result,$(call in_order,$(1))))
 model_flag = $(if $(filter $(1),$(PLAIN_RUNS)),0,$(if $(filter 1,$(COVERAGE)),1,0))
+model_tests = $(foreach test,$(MODEL_TESTS),$(if $(filter $(1),$(call model_flag,$(test))),$(test)))
+MODEL_FLAGS := $(sort $(foreach test,$(MODEL_TESTS),$(call model_flag,$(test))))
 
-TEST_RESULTS := $(call result_files,$(MODEL_TESTS)) \
+TEST_RESULTS := $(foreach flag,$(MODEL_FLAGS),$(TEST_DIR)/model-$(flag).lane) \
   $(if $(strip $(LANE_TESTS)),$(TEST_DIR)/unit.lane) \
   $(call result_files,$(filter-out $(MODEL_TESTS) $(LANE_TESTS),$(TESTS)))
 
@@ -206,6 +208,13 @@ $(TEST_DIR)/model-%.built:
 	@touch $@
 
 $(foreach test,$(MODEL_TESTS),$(eval $(TEST_DIR)/$(test).result: | $(TEST_DIR)/model-$(call model_flag,$(test)).built))
+
+# make starts a goal that waited for its model only after every goal listed
+# behind it, which left the longest suites to the end of the run, so a lane's
+# suites are goals of a make of their own that starts once the model is built
+$(TEST_DIR)/model-%.lane: FORCE
+	@$(MAKE) --no-print-directory $(TEST_DIR)/model-$*.built
+	@$(MAKE) --no-print-directory $(call result_files,$(call model_tests,$*))
 
 $(TEST_DIR)/unit.lane: FORCE
 	@$(MAKE) --no-print-directory -j $(UNIT_JOBS) $(call result_files,$(LANE_TESTS))

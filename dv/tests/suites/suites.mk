@@ -244,7 +244,7 @@ ifeq ($(VARIANT),smt2)
 # (cycle 287,361 of about 420,000)
 $(eval $(call top_suite,sweep-walk-release,--t0 $(P)/chase-8.elf --t1 $(P)/loop24.elf --spike --seed 45682 --mispredict 0.12 \
   --l1miss 0.1 --stall 0.3 --branchy --decode-only,45682))
-TOP_LONG_SUITES += top-sweep-walk-release
+TOP_LONG_SUITES := top-sweep-walk-release $(TOP_LONG_SUITES)
 endif
 
 # -----------------------------------------------------------------------------
