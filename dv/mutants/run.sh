@@ -73,21 +73,26 @@ run_one() {
 
     # A build error or a time-out kills nothing. The test runs on the build
     # just made, which it would otherwise make again.
-    local build=build-${test#test-}
-    if ! make -C "$copy" --no-print-directory VARIANT="$variant" "$build" > "$log" 2>&1; then
-      verdict="NO-BUILD"
-    else
-      timeout "$timeout_s" make -C "$copy" --no-print-directory VARIANT="$variant" -o "$build" "$test" >> "$log" 2>&1
-      case $? in
-        0) verdict=$(prove_equivalent "$id" "$file" "$copy") ;;
-        124) verdict="TIME-OUT" ;;
-        *) verdict="KILLED" ;;
-      esac
-    fi
+    local build=build-${test#test-} status=build TIMEFORMAT='%U %S'
+    { time {
+      if make -C "$copy" --no-print-directory VARIANT="$variant" "$build" > "$log" 2>&1; then
+        timeout "$timeout_s" make -C "$copy" --no-print-directory VARIANT="$variant" -o "$build" "$test" >> "$log" 2>&1
+        status=$?
+      fi
+    }; } 2> "$work/$id.cpu"
+    case $status in
+      build) verdict="NO-BUILD" ;;
+      0) verdict=$(prove_equivalent "$id" "$file" "$copy") ;;
+      124) verdict="TIME-OUT" ;;
+      *) verdict="KILLED" ;;
+    esac
   fi
 
+  # CPU time of the build and the test
+  local cpu
+  cpu=$(awk '{ printf "%d", $1 + $2 + 0.5 }' "$work/$id.cpu" 2> /dev/null)
   printf '%s\t%s\t%s\t%s:%s\n' "$id" "$verdict" "$test" "$file" "$line" > "$work/$id.result"
-  printf '%-4s %-9s %-24s %s:%s\n' "$id" "$verdict" "$test" "$file" "$line"
+  printf '%-4s %-9s %-24s %-40s %5d CPU s\n' "$id" "$verdict" "$test" "$file:$line" "${cpu:-0}"
   [[ $verdict == KILLED || $verdict == EQUIVALENT ]] && rm -rf "$copy"
   return 0
 }
