@@ -22,6 +22,9 @@ ifeq ($(COVERAGE),1)
 dsc_ckpt_VFLAGS  += $(COVERAGE_VFLAGS)
 endif
 
+# Loops rolled, which shortens the compile far more than it slows the seeds
+dsc_ckpt_VFLAGS  += --unroll-count 1 --unroll-stmts 1
+
 .PHONY: build-dsc_ckpt test-dsc_ckpt
 build-dsc_ckpt:
 	@mkdir -p $(dsc_ckpt_BUILD)

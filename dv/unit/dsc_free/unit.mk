@@ -21,6 +21,9 @@ ifeq ($(COVERAGE),1)
 dsc_free_VFLAGS  += $(COVERAGE_VFLAGS)
 endif
 
+# Loops rolled, which shortens the compile far more than it slows the seeds
+dsc_free_VFLAGS  += --unroll-count 1 --unroll-stmts 1
+
 .PHONY: build-dsc_free test-dsc_free
 build-dsc_free:
 	@mkdir -p $(dsc_free_BUILD)

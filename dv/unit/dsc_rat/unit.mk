@@ -24,6 +24,9 @@ ifeq ($(COVERAGE),1)
 dsc_rat_VFLAGS  += $(COVERAGE_VFLAGS)
 endif
 
+# Loops rolled, which shortens the compile far more than it slows the seeds
+dsc_rat_VFLAGS  += --unroll-count 1 --unroll-stmts 1
+
 .PHONY: build-dsc_rat test-dsc_rat
 build-dsc_rat:
 	@mkdir -p $(dsc_rat_BUILD)

@@ -19,6 +19,9 @@ ifeq ($(COVERAGE),1)
 dsc_tfill_VFLAGS  += $(COVERAGE_VFLAGS)
 endif
 
+# Loops rolled, which shortens the compile far more than it slows the seeds
+dsc_tfill_VFLAGS  += --unroll-count 1 --unroll-stmts 1
+
 .PHONY: test-dsc_tfill build-dsc_tfill
 build-dsc_tfill:
 	@mkdir -p $(dsc_tfill_BUILD)

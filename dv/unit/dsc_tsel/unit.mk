@@ -20,6 +20,9 @@ ifeq ($(COVERAGE),1)
 dsc_tsel_VFLAGS  += $(COVERAGE_VFLAGS)
 endif
 
+# Loops rolled, which shortens the compile far more than it slows the seeds
+dsc_tsel_VFLAGS  += --unroll-count 1 --unroll-stmts 1
+
 .PHONY: test-dsc_tsel build-dsc_tsel
 build-dsc_tsel:
 	@mkdir -p $(dsc_tsel_BUILD)

@@ -14,7 +14,7 @@ rename_tb_sources := \
 	dv/unit/rename_tb/rename_model.sv \
 	dv/unit/rename_tb/tb_rename.sv
 rename_tb_flags   := --binary --timing --assert --x-initial unique --x-assign unique \
-	-Wno-fatal -Wno-lint -Wno-style --top-module tb_rename --build-jobs 4 \
+	-Wno-fatal -Wno-lint -Wno-style --top-module tb_rename --build-jobs 4 --unroll-count 1 --unroll-stmts 1 \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
 	$(if $(filter 1,$(COVERAGE)),$(COVERAGE_VFLAGS))
 
