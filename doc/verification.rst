@@ -591,592 +591,107 @@ missed target and every feature not yet built.
 8 Continuous Integration
 =========================
 
-``.ci/run`` installs what the tests use, then runs lint and elab of both
-builds, the tests of both builds with coverage, the proofs, the mutants and
-the coverage report. A step counts the ``PASS`` and ``FAIL`` lines it prints,
-or the closing count of ``make test``, and a step that exits with an error but
-counts no failure adds one. The tests of the two builds and the proofs start
-in the background while lint and elab run in front, and the mutants start
-once lint and elab have ended, so that each step uses the cores that the
-others leave idle. Their logs are shown and counted one after the other once
-all have ended, and the coverage report runs last.
+``.ci/run`` installs what the tests use and then runs the make targets of
+section 8.1 on a clean clone. A step counts the ``PASS`` and ``FAIL`` lines it
+prints, or the closing count of ``make test``, and a step that exits with an
+error but counts no failure adds one. The tests of both builds and the proofs
+run in the background while lint and elab run in front, the mutants start
+once lint and elab have ended, and the coverage report runs last on the data
+of both test steps.
 
-Within ``make test`` each top-level model is built once, before the suites
-that share it start. With ``COVERAGE=1`` the suites of ``PLAIN_SUITES`` run on
-the plain model and the others on the instrumented one (section 8.5). Each
-model has a lock of its own, so the models of both builds can compile at the
-same time, and the suites of a built model do not wait for the others. The
-unit testbenches run in a lane of their own, ``UNIT_JOBS`` (4) at a time, at
-the same priority as the suites. At nice 10 the instrumented builds of the
-coverage run starved behind the suites, and test-rename_tb and test-dsc_disp
-timed out after 1,800 s in a run of ``.ci/run``. The suites of
-``TOP_LONG_SUITES``, longest first, and ``test-rename_tb`` start first. A test
+Within ``make test`` each top-level model is built once, and its suites then
+start longest first. With ``COVERAGE=1`` the suites of ``PLAIN_SUITES`` run
+on the plain model and write no coverage data. These are every lite suite but
+the three reset suites, whose cover points must be reached in both builds, and
+the long smt2 suites that reach no line, branch or cover point alone. A suite
+that becomes the only one to reach a point shows as a miss in ``make
+coverage`` and goes back to the instrumented model. The unit testbenches run
+``UNIT_JOBS`` (4) at a time beside the suites, and each mutant builds a copy
+of its own unit testbench. The long suites run shortened builds of their
+programs (``branchy-700.elf`` is ``branchy.c`` with 700 steps), and each still
+ends with both programs checked against Spike and its events counted. A test
 fails as timed out after ``TEST_TIMEOUT`` (3,600 s), and a top-level run fails
-at 1,000,000 cycles. Each test and model build prints its wall time and its
-CPU time, which counts every process that it waited for.
+at 1,000,000 cycles.
 
 8.1 Step Times
 --------------
 
-``.ci/run`` took 4,715 s on a clean clone with an empty home folder and 8
-cores before the changes of sections 8.2 to 8.4, and 1,687 s after them,
-without coverage and proofs. With both test steps instrumented for coverage
-and the proofs beside them (section 8.5) it took 3,677 s and passed. The
-suites, the unit testbenches and the instrumented builds were then cut down
-again (sections 8.2, 8.3 and 8.6), and the testbenches, checkers and cover
-modules no longer carry line and branch counters, which the report does not
-count (``dv/coverage/uncounted.vlt``).
+The aim is half an hour (1,800 s) for ``.ci/run`` on a clean clone with an
+empty home folder and 8 cores. The last rehearsal that ran to its end, on the
+sources before the changes of this section and with a proof of other work on
+one core for its first 20 minutes, gave the step times of the following
+table. The CPU time of a test step is the sum of the figures that ``make
+test`` prints for its tests and models, and that of the proofs the sum of
+their own figures. The steps in the background overlap.
 
-A rehearsal of ``.ci/run`` on a clean clone of those sources with an empty home
-folder gave the step times in the following table. For its first 30 minutes
-a synthesis and model builds of other work shared the 8 cores (load average
-17 to 23). The test steps and the proofs run side by side in the background
-while lint and elab run in front, so the steps overlap. The run took 2,964 s
-in all, with 17,600 s of CPU time, and passed.
+=========  =====================================  ========  =======  =================================
+Step       Make target                            Time (s)  CPU (s)  Note
+=========  =====================================  ========  =======  =================================
+install    -                                            18        -  Packages and the simulator's venv
+lint-smt2  ``make lint VARIANT=smt2``                   53        -  In front
+elab-smt2  ``make elab VARIANT=smt2``                    7        -
+lint-lite  ``make lint VARIANT=lite``                   57        -
+elab-lite  ``make elab VARIANT=lite``                   14        -
+test-smt2  ``make test VARIANT=smt2 COVERAGE=1``     1,883    6,808  90 passed, models 1,315 CPU s
+test-lite  ``make test VARIANT=lite COVERAGE=1``     1,590    3,816  42 passed, models 1,191 CPU s
+formal     ``make formal``                           1,666    1,298  Ten proofs, two at a time
+mutants    ``make mutants``                            603        -  29 killed, 1 waived
+coverage   ``make coverage``                             1        -  Two cover points at zero
+Whole run  ``.ci/run``                               1,902
+=========  =====================================  ========  =======  =================================
 
-===========  ==========  ====================================================
-Step         Time (s)    Note
-===========  ==========  ====================================================
-install              28  Packages and the simulator's venv
-lint-smt2           116  In front, with the tests and proofs behind
-elab-smt2            26
-lint-lite            95
-elab-lite            37
-formal              465  Beside the tests, six proofs two at a time
-test-smt2         2,596  Instrumented model built in 859 s, 88 passed and
-                         2 known issues
-test-lite         2,465  Instrumented model built in 840 s, 42 passed
-coverage              2  Report on the data of both test steps
-mutants             339  After the tests; builds its copies without the
-                         instrumented objects of the test steps
-===========  ==========  ====================================================
+The run missed the aim by 102 s (known issue ci-time). The two cover points at
+zero were then reached by two suites added to the instrumented run, and the
+next run of ``.ci/run`` took 1,934 s and passed. The steps took about 14,000
+CPU seconds in all, with the mutants at about 2,300 by an earlier measure, so
+8 cores cannot end the run in much less than 1,750 s however the steps are
+arranged. In that run ``make`` started a suite that waited for its model only
+after every suite listed behind it, so branchy, the second longest
+instrumented smt2 suite, started after every other suite of test-smt2 and ran
+for its last 170 s. Each model's suites now run in a ``make`` of their own
+that starts once the model is built.
 
-In that rehearsal the two instrumented model builds took about 850 s each at
-the start, beside the unit lane and the proofs, the suites of both builds then
-filled the cores for about 1,700 s, and the mutants took 339 s after them. The
-last run of ``.ci/run`` on the CI machine took 2,107 s and passed. The aim is
-half an hour (1,800 s), and the run is planned for about 1,500 s to leave room
-for later RTL and proofs. The flow was then changed as follows.
+A rehearsal of ``.ci/run`` with the changes of this section was started on
+the shared machine at a load of 20 and stopped after 24 minutes, when the
+shell that ran it ended. Other work had raised the load to 42 by then. It had
+ended install (21 s), lint-smt2 (409 s), elab-smt2 (70 s), lint-lite (479 s)
+and elab-lite (114 s), 153 CPU seconds together, and no model build, so
+``.ci/run`` has not been timed with these changes.
 
-* The lite build's suites run on its plain model, and only its three reset
-  suites on the instrumented one (section 8.5).
-* The long smt2 suites but branchy run on the plain smt2 model (section 8.5).
-* Each model has a lock of its own. With one lock for a build, the lite
-  suites on the plain model waited for the instrumented lite model.
-* The mutants start beside the tests once lint and elab have ended, and each
-  mutant's test runs on the build just made instead of making it again.
-* The long suites start in the order of their measured CPU time.
+The work was cut by building five unit testbenches with loops rolled
+(``--unroll-count 1 --unroll-stmts 1``), as the scheduler, dispatch and replay
+testbenches already were. Each was timed without ccache on two compile jobs,
+by ``make build-<name> COVERAGE=1`` and then ``make -o build-<name>
+test-<name> COVERAGE=1``, on the shared machine at loads of 15 to 29. Every
+seed printed the same counts, and its coverage data held the same points with
+the same ones reached. The results are given in the following table.
 
-The work of the run was then measured part by part on the shared machine, at
-loads of up to 21 on 8 cores, at nice 5 and with at most three jobs at a time.
-The wall times of these runs say nothing about CI, so only CPU times are given,
-and a load of this kind makes them larger than on an idle machine (section
-8.2). The models were built without ccache in eight groups, as in CI, but for
-the instrumented lite model, which ``make test`` built with ccache, and the
-smt2 plain model, whose build was stopped and which keeps its figure of
-section 8.3. The test runs used ccache, which can have shortened the unit
-testbench builds, and the mutants ran without it. The results are given in the following table.
+==============  =======  =======  =======  =======  =======
+Test            Build    Seeds    Build    Seeds    Saved
+                before   before   after    after
+                (CPU s)  (CPU s)  (CPU s)  (CPU s)  (CPU s)
+==============  =======  =======  =======  =======  =======
+test-rename_tb    282.6     40.0    200.7     38.8     83.2
+test-dsc_rat      228.7     28.8    137.8     31.5     88.2
+test-dsc_ckpt     108.8      7.3     78.7      5.0     32.4
+test-dsc_free      76.3      5.2     63.1      5.0     13.5
+test-dsc_tfill     56.2      4.2     45.9      4.6      9.9
+test-dsc_tsel      62.8      6.2     45.1     15.6      8.2
+Total             815.4     91.7    571.3    100.4    235.3
+==============  =======  =======  =======  =======  =======
 
-=================================  ==========================================  =======
-Work                               Measured by                                 CPU (s)
-=================================  ==========================================  =======
-Shared harness build               ``make top-shared-build``                        36
-Lint and elab of both builds       ``make lint``, ``make elab``, one job each      114
-smt2 plain model                   Section 8.3, eight jobs                         425
-smt2 instrumented model            ``make obj_smt2_coverage/Vdsc_top``             477
-lite plain model                   ``make obj_lite/Vdsc_top``                      320
-lite instrumented model            ``make test VARIANT=lite COVERAGE=1``           561
-Unit testbenches, 21 tests         ``make test VARIANT=smt2 COVERAGE=1``         1,636
-Harness tests, 8                   ``make test VARIANT=smt2 COVERAGE=1``            91
-smt2 suites, 50 instrumented       ``make test VARIANT=smt2 COVERAGE=1``         2,332
-smt2 long suites, 11 plain         Estimated from the same run                   1,212
-lite suites, 39 plain              ``make test VARIANT=lite COVERAGE=1``         2,263
-lite reset suites, 3 instrumented  ``make test VARIANT=lite COVERAGE=1``           167
-Mutants, 30                        ``dv/mutants/run.sh``, scaled                 2,334
-Proofs, 6                          ``make formal`` (section 10.4)                  375
-Total                                                                           12,343
-=================================  ==========================================  =======
-
-The smt2 suites of the table ran instrumented, all 61 of them, and took
-4,041 CPU seconds. The eleven long suites that now run plain took 1,964 of
-them, and their plain time is that divided by 1.62, the cost of coverage in
-section 8.5. The lite suites on the plain model took 2,263 CPU seconds, against
-3,045 for the same suites instrumented in the smt2 build. The mutant figure is one mutant of each of the eleven units, run one at a time
-by ``dv/mutants/run.sh`` on a table of one row, 863 CPU seconds in all, scaled
-by each unit's rows of the table. A mutant takes from 30 CPU seconds (dsc_pm)
-to 161 (dsc_rat), nearly all of it in the build of its copy. The dsc_rat
-testbench built at -O0 took 108 CPU seconds, but its three seeds then took 106
-against 34 with coverage at -O1 (section 8.6), so a mutant caught late would
-lose the saving, and the unit levels were kept. The proofs were not run again
-and keep the figure of the rehearsal.
-
-The expected step times were derived from these figures by sharing the 8
-cores evenly among the running processes. Each part runs as many processes as
-its jobs allow (eight for a model compile, two for a unit testbench build or a
-mutant, one for a suite or a proof), in the order in which ``.ci/run`` and
-``make test`` start them, and a suite starts once its model is built. The
-results are given in the following table.
-
-===========  =========  =========  ============================================
-Step         Start (s)  End (s)    Note
-===========  =========  =========  ============================================
-install              0         28  As in the rehearsal
-lint-smt2           28         63  In front
-elab-smt2           63         83
-lint-lite           83        159
-elab-lite          159        208
-formal              28      1,020  Six proofs two at a time, beside the tests
-test-smt2           28      1,586  Instrumented model ready at 490 s, plain model at 422 s
-test-lite           50      1,401  Plain model ready at 306 s, instrumented model at 548 s
-mutants            208      1,074  Beside the tests, eight at a time
-coverage         1,586      1,594  Report on the data of both test steps
-===========  =========  =========  ============================================
-
-With the CPU times of the loaded machine the run takes 1,594 s, and 12,343 CPU
-seconds on 8 cores cannot take less than 1,543 s. The rehearsal's CPU times
-were taken under a load of the same kind, and the last run on the CI machine
-took 2,107 s against the rehearsal's 2,964 s. Scaled by that ratio the run
-would take about 1,130 s on the CI machine. These are estimates, and the run
-has not been timed on the CI machine after the changes (known issue ci-time).
-
-The longest chain of the run goes through the shared harness build, the smt2
-plain model and corner-simultaneous-walk, about 420 CPU seconds with the
-model's compile spread over 8 jobs. That is far below the length of the run,
-which is set by its total work. In the estimate the chain ends at 1,336 s,
-and the last instrumented smt2 suites end the run.
-
-A rehearsal of ``.ci/run`` with these changes, on a clean clone with an empty
-home folder and 8 cores, took 1,902 s, with a proof of other work on one core
-for its first 20 minutes. Its steps are given in the following table. Every
-step passed but the coverage report, which found two cover points at zero.
-
-===========  ==========  ====================================================
-Step         Time (s)    Note
-===========  ==========  ====================================================
-install              18  Packages and the simulator's venv
-lint-smt2            53  In front, with the tests and proofs behind
-elab-smt2             7
-lint-lite            57
-elab-lite            14
-test-smt2         1,883  90 passed, 1 known issue
-test-lite         1,590  42 passed
-formal            1,666  Beside the tests, ten proofs two at a time
-mutants             603  Beside the tests, 29 killed and 1 waived
-coverage              1  Two cover points at zero
-===========  ==========  ====================================================
-
-c_walk_restart is reached only by sweep-walk-release, which ran on the plain
-model, and bin 5 of cp_trap_position was no longer reached by random-15 once
-thread select took its bank room rule. sweep-walk-release now runs
-instrumented and random-trap was added (section 8.5), about 250 CPU seconds
-more. With their two runs added to the data of that rehearsal, ``make
-coverage`` passed. ``.ci/run`` was not run again, and the aim of 1,800 s stays
-missed (known issue ci-time).
-
-8.2 Top-Level Suites
---------------------
-
-The suites that hold resolutions back under ``--branchy`` ran for a million
-cycles or more. They now run shorter builds of the same programs, whose length
-is set by a define (``branchy-700.elf`` is ``branchy.c`` with 700 steps,
-``longmix-1.elf`` is one round of ``longmix.c`` and ``repairloop-3000.elf`` is
-3,000 passes of ``repairloop.S``). Each run still ends with both programs
-finished and checked against Spike, and still counts its walks or corner
-events and fails on none. The changed suites are given in the following
-table. The cycles before are those of the last full run of ``.ci/run``. The
-cycles after were measured by one run each of ``make top-<suite>``, and the
-CPU time of the smt2 run by ``time`` on a machine that other builds shared.
-
-=========================  ====================  ==========  ==========  =====  ==========  ===========================
-Suite                      Programs              Before      smt2        CPU s  lite        Events, smt2 and lite
-=========================  ====================  ==========  ==========  =====  ==========  ===========================
-corner-simultaneous-walk   branchy-1000, twice   ~1,000,000     487,428    166     501,591  3 and 9 pairs mid-walk
-recovery-walk              branchy-700, loop9    ~1,200,000     289,825    105     278,247  21 and 36 walks, 20 and 35
-                                                                                            sampled
-branchy                    branchy-700, loop9    ~1,150,000     269,799     98     276,795  14 and 21 walks
-recovery-long-1            longmix, twice           231,306     231,306    127     304,494  Unchanged
-recovery-long-2            longmix-1,            ~2,000,000     228,304    103           -  27 walks
-                           repairloop-3000
-=========================  ====================  ==========  ==========  =====  ==========  ===========================
-
-Pairs of mispredicts with one thread mid-walk are rare, so
-corner-simultaneous-walk kept 1,000 steps in that round. With 700 steps the
-lite build reached only one such pair. Both long recovery runs stay above
-200,000 cycles. The 54 single-run suites of the smt2 build together ran about
-5.0 million cycles in about 2,200 CPU seconds, 2,000 to 2,900 cycles per CPU
-second.
-
-In the instrumented rehearsal of section 8.1 the suites that ran the full
-``branchy.elf``, ``chase.elf``, ``longmix.elf`` or ``shadow.elf`` were the
-longest after those above. They now run shorter builds too (``chase-8.elf``
-and ``chase-16.elf`` are 8 and 16 passes of ``chase.c`` over its ring,
-``longmix-3.elf`` is three rounds of ``longmix.c`` and ``shadow-150.elf`` is
-150 iterations of ``shadow.S``), with the same seeds, rates and checks. Each
-still ends with both programs checked against Spike. The random suites among
-them had no event of their own to count, so each now fails when the checkers
-never count its event (``--expect-event``): a mispredict beside a D-stage
-bundle with LSQ notices (``mispredict-beside-notice``) in the recovery suites,
-and an LSQ notice before a load's cancel (``notice-before-cancel``) in the
-replay suites. The others keep their own event checks and replay-chase its
-100,000 cycles. The results are given in the following table. The cycles
-before are those of the rehearsal, where the smt2 run of replay-throttle had
-not ended its second run, which is counted as long as its first. The figures
-of replay-throttle add up its two runs. The cycles,
-CPU seconds and events after were measured by one run of each suite with
-``make top-<suite> VARIANT=<variant> COVERAGE=1``, timed by
-``/usr/bin/time`` on a machine that other builds loaded to 20 to 27 on 8
-cores, and every run passed. ``make harness-iss-spike``, which runs every
-test program on the harness's instruction-set model against Spike, passed on
-all 34 programs, the new ones included.
-
-========================  ==========================  =========  ========  =====  =========  ========  =====
-Suite                     Programs after              smt2       smt2      smt2   lite       lite      lite
-                                                      before     after     CPU s  before     after     CPU s
-========================  ==========================  =========  ========  =====  =========  ========  =====
-replay-throttle           chase-8, sha                 ~517,840   196,250    405    522,015   201,627    355
-recovery-random-9         longmix-3, repairloop-3000    337,451   118,448    199    408,017   145,796    254
-replay-branch             chase-8, twice                269,293   101,352    201          -         -      -
-replay-chase              chase-16, twice               190,560   132,425    240    206,164   143,402    229
-replay-random-5           sha, branchy-1000             201,919    77,955    136    230,495    95,706    146
-recovery-random-4         branchy-1000, loop24          189,722    66,632    116    221,690    80,235    123
-replay-random-3           branchy-1000, qsort           178,018    66,392    128    188,447    74,062     97
-slow-decode               branchy-1000, qsort           164,180    66,013    120          -         -      -
-random-2                  qsort, branchy-1000           162,398    65,435    117    209,706    94,908    114
-cancel-squash             shadow-150, qsort             188,581    73,748    167    192,521    88,969    138
-replay-shadow             shadow-150                    184,915    70,090    154    186,194    70,445    127
-========================  ==========================  =========  ========  =====  =========  ========  =====
-
-The event that each suite counts, and fails on when it is never counted, is
-given in the following table for the rehearsal and the runs after the change.
-A dash marks a suite that the build does not run.
-
-========================  ==================================  =======  =======  =======  =======
-Suite                     Event counted                       smt2     smt2     lite     lite
-                                                              before   after    before   after
-========================  ==================================  =======  =======  =======  =======
-replay-throttle           Demotion cycles of thread 0         233,466   83,885  237,492   86,435
-recovery-random-9         mispredict-beside-notice              7,891    2,658    6,635    2,247
-replay-branch             Replayed branches out of a trace        353      118        -        -
-replay-chase              Replays (cycles at least 100,000)    12,566    8,564   12,583    8,583
-replay-random-5           notice-before-cancel                    340      166      305      123
-recovery-random-4         mispredict-beside-notice                529      168      555      194
-replay-random-3           notice-before-cancel                  1,977    1,579    1,971    1,182
-slow-decode               mispredict-beside-notice                182       83        -        -
-random-2                  mispredict-beside-notice                176       97      185       73
-cancel-squash             dispatch-before-cancel                  182      100      108       98
-replay-shadow             Memory uops dispatched in a shadow    3,403    1,252    1,722      636
-========================  ==================================  =======  =======  =======  =======
-
-These runs made 440 to 580 cycles per CPU second on the shared machine. The
-plain model made 2,000 to 2,900 in the first round above, and coverage slows
-it by about 60% (section 8.5), so the load weighs on these figures. The
-per-test coverage data of the rehearsal holds no line, branch or cover point
-that only these suites reached, apart from the register-write bins of
-registers 6 and 7 in the lite build, which replay-throttle writes at its
-start. The data of the runs after the change, together with that of the
-rehearsal's other tests, still holds every line, branch and cover point of
-the rehearsal, those two bins included.
-
-8.3 Model Builds
-----------------
-
-Each top-level model was built alone with ``make obj_<variant>/Vdsc_top``
-through the build slots, without ccache as in a clean clone, while other
-builds shared the machine. The whole build was timed by ``time``, and in the
--O1 builds each compile too, with ``time`` as the compiler launcher. The
-results are given in the following table. Wall times depend on the load of
-the shared machine, and CPU times much less.
-
-=====  ======================  ====  ==========  =======  =======  ========  ========
-Build  Compile levels          Jobs  Verilation  Compile  Total    Largest   Wall
-                                     (CPU s)     (CPU s)  (CPU s)  (CPU s)   (s)
-=====  ======================  ====  ==========  =======  =======  ========  ========
-smt2   -O2 (before)               3          63    1,560    1,623  over 460     1,745
-smt2   -O1, construction -O0      3          44      323      369        85       203
-smt2   -O1, construction -O0      8          58      365      425        41         -
-lite   -O2 (before)               4          54        -        -         -       459
-lite   -O1, construction -O0      3          43      303      347        71       161
-=====  ======================  ====  ==========  =======  =======  ========  ========
-
-Before, ``-O2`` in the model's CFLAGS followed ``OPT_SLOW`` and overrode it,
-so every file was compiled at -O2. The third row was built with eight
-compile groups, as at 8 jobs in CI, on a machine so loaded that its wall time
-says nothing. The fourth row is a lite model of the same sources built
-beforehand for other tests, at a lower load and with ccache available, of
-which only the verilation and wall time are known. Simulation was compared by running suites with both models side by
-side. In the smt2 build four suites took 180.2 CPU seconds with -O1 against
-171.5 with -O2 (5% more, from 1% in comparators to 13% in qsort-sha), and in
-the lite build branchy and qsort-sha took 118 against 128, with the same
-cycles and results in every run. Since a model's compile saves about 1,200 CPU
-seconds and all its suites together take about 2,200, -O1 lowers the total,
-and it is kept. Split options (``--output-split``, ``--output-groups``) were
-left at Verilator's defaults, which make one group per build job. Variable
-tracking needs -g, which the model does not use, and ``--x-assign`` was not
-measured.
-
-The compile now runs ``MODEL_JOBS`` jobs on ``MODEL_GROUPS`` grouped files,
-both the core count by default, so CI builds as before, and a build on fewer
-jobs can keep the groups of CI. The instrumented models were built without
-ccache by ``make obj_<variant>_coverage/Vdsc_top COVERAGE=1``, timed by
-``/usr/bin/time`` at a load of 15 to 27 on 8 cores. The results are given in
-the following table.
-
-=====  ====  ======  =======  ========  ========
-Build  Jobs  Groups  CPU s    Wall (s)  Memory
-                                        (MB)
-=====  ====  ======  =======  ========  ========
-smt2      2       2      933       885     1,883
-lite      2       8      840     1,855     1,445
-=====  ====  ======  =======  ========  ========
-
-The smt2 build ran before the knob was added, so its two groups were each
-half of the model and each took about five CPU minutes, against 680 CPU
-seconds for the whole build at three jobs in section 8.5. The lite build has
-the eight groups of CI. Other group counts were not measured, and CI keeps
-one group per core.
-
-8.4 Rename Testbench
---------------------
-
-Verilator copies a task into each of its call sites, and it cannot keep a
-task out of line when the task uses the testbench's variables. The test
-sequence of ``test-rename_tb`` called its cycle tasks directly, and the C++
-held 75 copies of ``do_cycle``, 84 of ``directed_cycle`` and 242 of
-``check_outputs``. The 2.1 MB of source verilated into 145 MB of C++, and the
-build set the time of the unit lane in section 8.1.
-
-The sequence now asks one engine process for every cycle, and for every trace
-line and branch group of the directed cases, and only the engine calls the
-cycle tasks. Every phase, directed case, check and seed is kept. Each seed
-draws the same random values in the same order as before, so it renames the
-same traffic and prints the same counts.
-
-The build and the seeds before and after the change are compared in the
-following table. Each build was made by ``make build-rename_tb`` with no
-ccache hits and timed by ``time``, and verilation is the CPU time that
-Verilator reports. The seeds ran four side by side, as ``make
-test-rename_tb`` runs them, and their CPU times are those Verilator reports.
-Every figure was taken on the shared machine at loads of 20 to 70, so the
-wall times say little.
-
-========================  ==========  ==========
-Figure                    Before      After
-========================  ==========  ==========
-C++ (MB)                       145.0        19.5
-C++ files                        155          63
-Verilation (CPU s)                64          24
-Build in all (CPU s)             577         125
-Build wall time (s)              322         241
-Seed 1 (CPU s)                  83.7        86.2
-Seed 2 (CPU s)                  83.2        84.0
-Seed 3 (CPU s)                  84.7        86.0
-Seed 4 (CPU s)                  85.9        83.3
-========================  ==========  ==========
-
-Most of the C++ that remains is the rename block itself. The seeds run side
-by side, so the run takes one seed's time rather than four (481 s against
-1,020 s one after the other, both on the shared machine). At about 85 CPU
-seconds a seed, the run now takes longer than the build. Section 8.6 gives
-the later change to its compile level and seeds.
-
-The test was checked against deliberate faults from the mutant table, each
-applied to a copy of the RTL and run on seed 1 with the testbench before and
-after the change. The results are given in the following table.
-
-======================================  ====================  ====================
-Fault                                   Before                After
-======================================  ====================  ====================
-dsc_rat, in-bundle bypass off           FAIL, 3,389 errors    FAIL, 3,389 errors
-                                        (src)                 (src)
-dsc_free, full flush on valid or all    FAIL from cycle       FAIL from cycle
-                                        10,481 (avail, dst),  10,481 (avail, dst),
-                                        stopped in 10,488 by  stopped in 10,488 by
-                                        a_count_bound         a_count_bound
-dsc_ckpt, checkpoint never closed       Not run               FAIL, 4,860 errors
-                                                              (ckpt, ckpt-decode,
-                                                              ckpt-trace-start,
-                                                              ckpt-trace-later)
-======================================  ====================  ====================
-
-On the first two faults the testbench printed the same log before and after
-the change. The checkpoint fault was run with the new testbench alone, to
-spare the shared machine another build of the old one.
-
-8.5 Coverage in the Test Run
-----------------------------
-
-Coverage is collected by the test run itself. ``.ci/run`` passes
-``COVERAGE=1`` to both test steps, which builds the unit testbenches and each
-top-level model with line and user coverage (``obj_<variant>_coverage``), and
-every suite and seed on them writes its own data file. The suites of
-``PLAIN_SUITES`` run on the plain model (``obj_<variant>``) instead and write
-none. No suite runs twice. The cost was measured on the smt2 model
-while other builds loaded the machine (load 30 to 39 on 8 cores), by ``time``
-around the model build without ccache at 3 jobs and around the same runs of
-both models side by side. The results are given in the following table.
-The suite times include the simulator's own process.
-
-=====================  ==========  ===========  ========
-Run                    Plain       Coverage     Increase
-                       (CPU s)     (CPU s)
-=====================  ==========  ===========  ========
-Model build                   463          680       47%
-qsort-sha                    46.1         75.7       64%
-replay-random-1              45.3         73.4       62%
-rvc-fp                        8.1         12.6       56%
-=====================  ==========  ===========  ========
-
-Running the suites twice would cost a second model build and all of their
-time again, against about 62% of their time and 217 CPU seconds of build here,
-so the instrumented test run is the cheaper choice. Taking the test CPU time
-of section 8.3 and about 2,200 CPU seconds for the smt2 suites, the coverage
-adds about 1,400 CPU seconds to the smt2 suites and about 450 to the two model
-builds, a little under four minutes of wall time on 8 cores if the work
-spreads evenly. In the rehearsal of section 8.1 the instrumented suites ran
-at about half the rate that this estimate assumes, and section 8.1 gives the
-estimate after the suites were shortened further.
-
-Which suites run plain was decided from the per-suite data of the smt2 run of
-section 8.1, in which every suite and unit testbench ran instrumented. Of its
-3,038 lines, branches and cover points, 3,029 were reached, and only two by a
-single data file (bin 5 of cp_trap_position by random-15, and
-c_preset_in_traffic by reset-preset). Without the data of the twelve suites of
-``TOP_LONG_SUITES`` one point was lost, c_walk_start, which only branchy,
-recovery-walk, recovery-long-2 and corner-simultaneous-walk reach. Without the
-same suites but branchy no point was lost, so these eleven run plain. This
-saves about 750 of their 1,964 instrumented CPU seconds for a plain model, and
-the longest suite, corner-simultaneous-walk, falls from 429 CPU seconds to
-about 265. A change that makes one of them the only suite to reach a point
-shows as a miss in ``make coverage``, and the suite then goes back to the
-instrumented model. sweep-walk-release, the only suite that reaches
-c_walk_restart, runs instrumented for that reason. After the bank room rule
-of thread select, random-15 no longer reached bin 5 of cp_trap_position, and
-random-trap, the same programs on seed 115, was added to reach it.
-
-In the lite build only the reset cover points, which must be reached in both
-builds, need the build's own data. Its suites run on the plain model but for
-reset-rst, reset-rst-2 and reset-preset, which run instrumented. With every lite suite instrumented the build would take its instrumented
-model (561 CPU seconds), about 1.62 times the 2,263 of the plain suites, and
-the reset suites (167), about 4,390 in all. The split takes the plain model
-(320), the instrumented model, the plain suites and the reset suites, about
-3,310, so it is the cheaper one by about 1,080 CPU seconds (section 8.1).
-The lite build's data of a run with every suite instrumented was not collected
-again in this round, so a point that only a lite suite now run plain reached
-was not looked for point by point. The report on the data that the split
-collects passes, with the same figures for every unit as in the rehearsal,
-where every lite suite ran instrumented (section 9.1).
-
-8.6 Unit Testbench Lane
------------------------
-
-With coverage, each unit testbench builds a counter for every line and branch
-of every instance of its units, and in the rehearsal of section 8.1 two of
-them timed out after 1,800 s. Each testbench was therefore timed alone with
-coverage, first by ``make build-<name> COVERAGE=1`` and then by ``make -o
-build-<name> test-<name> COVERAGE=1``, which runs the seeds without building
-again. Both were timed by ``time`` with ccache disabled and two compile jobs,
-on the shared machine at loads of 17 to 32. A figure is the user and system
-CPU time of the whole make in seconds, with verilation, compile, link and
-every seed. The extra tests of rob_tb and sched_tb reuse the build of their
-testbench, so they have run times alone. The results are given in the
-following table. A testbench without figures after was not changed and keeps
-its figures.
-
-==============================  ======  ======  ======  ======  ======  ======
-Test                            Build   Run     Total   Build   Run     Total
-                                before  before  before  after   after   after
-==============================  ======  ======  ======  ======  ======  ======
-test-rename_tb                     210     555     765     339      55     394
-test-dsc_disp                      449       8     457      63       7      70
-test-dsc_rat                       314      34     348       -       -       -
-test-dsc_sched                     160      90     250       -       -       -
-test-dsc_replay                     75       3      78       -       -       -
-test-dsc_rob                        69      33     102       -       -       -
-test-dsc_pm                         50       1      51       -       -       -
-test-sched_tb                      645      57     702     150     115     265
-test-sched_tb_cancel_reserved        -       1       1       -       1       1
-test-sched_tb_pointer_chase          -      10      10       -      22      22
-test-sched_tb_late_wake_seven        -       2       2       -       3       3
-test-rob_tb                        103      16     119       -       -       -
-test-rob_tb_random                   -       6       6       -       -       -
-test-rob_tb_mispredict_repair        -       0       0       -       -       -
-test-rob_tb_partial_flush            -       0       0       -       -       -
-test-rob_tb_walk                     -       1       1       -       -       -
-test-dsc_ckpt                      151       6     157       -       -       -
-test-dsc_free                      114      10     124       -       -       -
-test-dsc_tc                         57       2      59       -       -       -
-test-dsc_tfill                      85       6      91       -       -       -
-test-dsc_tsel                       75       5      80       -       -       -
-Lane                             2,557     846   3,403   1,805     416   2,221
-==============================  ======  ======  ======  ======  ======  ======
-
-The lane now takes about 2,200 CPU seconds in all, and the longest test is
-``test-rename_tb`` at 394. The old dsc_disp build took 449 CPU
-seconds on two compile jobs, and in the rehearsal it had not finished after
-1,800 s. Each testbench was changed at the cause of its cost, as follows.
-
-dsc_disp called its cycle task through ``send`` at every directed bundle, so
-the C++ held a copy of the cycle and its compare for each call (19 MB with
-coverage). One engine process now runs every cycle and the sequence requests
-steps, as in tb_rename (section 8.4). The C++ is 1.8 MB, and both seeds print
-the same counts as before. With the mutant of the ready table's cancel
-condition (mutant 37 of ``dv/mutants/table.tsv``) applied to a copy of the RTL,
-``make test-dsc_disp`` fails on seed 1 with 29,204 errors.
-
-In sched_tb the model's helpers were copied into every call inside the one
-cycle process, which grew to 5 MB of C++. Those that read only their arguments
-are now kept out of line. The unrolled loops of the four scheduler banks made
-58 MB of the 77 MB of C++, so the testbench is built with loops rolled
-(``--unroll-count 1 --unroll-stmts 1``), as dsc_disp, dsc_replay and dsc_sched
-already were. It now verilates into 13 MB with the same line and branch
-points, and every case prints the same counts. The cases run about twice as
-long, because a rolled loop writes its wide vectors through the simulator's
-library, which costs far less than the compile it saves.
-
-tb_rename was compiled at -O0, at which a seed with coverage took about 139
-CPU seconds. At -O1 a seed takes about 27, for about 130 CPU seconds more in
-the build. Seeds 2 and 3 reached no line, branch or cover point that seeds 1
-and 4 miss, so ``test-rename_tb`` runs seeds 1 and 4. Each seed still runs
-every phase, directed case and check. In every instrumented build the
-testbench code, the checkers and the cover modules carry no line or branch
-counters (``dv/coverage/uncounted.vlt``), because the report counts the
-shipped RTL alone. Their cover properties and covergroups are still counted.
-
-Coverage was compared by ``scripts/coverage_report.py``, called as ``make
-coverage`` calls it, on the smt2 data of the rehearsal of section 8.1. The
-rehearsal holds no data of rename_tb and dsc_disp, which timed out in it, so
-the data of the old builds of these two, from the runs of the table above,
-were added. The report was run again with the unit data of the new
-testbenches in place of the old, and the data of this section's runs for the
-unchanged ones. The lite build was not part of these runs, so every report
-fails the four reset points that the lite suites must reach, and passes every
-other cover point of section 5. The report on the rehearsal's data alone, and
-both reports above, give the same figures for every unit, which are given in
-the following table.
-
-===========  ============  ============
-Unit         Lines         Branches
-===========  ============  ============
-dsc_ckpt       173 of 173    105 of 105
-dsc_disp       242 of 242    112 of 112
-dsc_free         44 of 44      24 of 24
-dsc_pm         106 of 106      57 of 58
-dsc_rat        102 of 102      79 of 80
-dsc_rename         5 of 5        4 of 4
-dsc_replay       50 of 50      37 of 38
-dsc_rob        385 of 385    134 of 134
-dsc_sched      322 of 322    105 of 105
-dsc_tc           63 of 63      58 of 60
-dsc_tfill      162 of 162    107 of 110
-dsc_tsel       214 of 214      84 of 85
-lib                3 of 3        6 of 6
-total        1871 of 1871    912 of 921
-===========  ============  ============
-
-The unit data alone was also compared point by point. The old and new
-testbenches reach the same 2,780 of 2,792 lines and branches of the shipped
-RTL, and all 119 cover points that their builds hold. Only the counts of the
-rename cover points fall, by the two seeds that no longer run.
+The 14 mutants of dsc_rat, dsc_ckpt, dsc_free, dsc_tfill and dsc_tsel build
+the same testbenches without coverage, and were not timed again. Rolled loops were also tried where they did not pay.
+The dsc_tc testbench took 48.5 CPU seconds before and 51.8 after, and the
+dsc_rob testbench 94.7 before and 101.6 after, because its seeds ran 1.8 times
+as long. The smt2 plain model (``make obj_smt2/Vdsc_top``, two jobs, eight
+groups, no ccache) took 472 CPU seconds, of which 77 were verilation, and 258
+with loops rolled, but qsort-sha with its suite's arguments then ran 58.6 CPU
+seconds against 34.7, so the top-level models keep their loops unrolled.
+Building the mutants of one testbench one after the other, so that each build
+could take the objects of the one before from ccache, found 4% of the
+compiles of the dsc_rat mutants and 34% of the dsc_tc ones in the cache, and
+was not kept.
 
 =============
 9 Coverage
@@ -1184,7 +699,7 @@ rename cover points fall, by the two seeds that no longer run.
 
 ``make coverage`` reports line and branch coverage of the shipped RTL, merged
 over the unit testbenches and the instrumented top-level suites of both builds
-(section 8.5), and counts
+(section 8), and counts
 the cover points of section 5. It reads the data that the last
 ``make test COVERAGE=1`` of each build left under ``build/coverage/<variant>``,
 and runs that test first for a build that has none. The checkers, the cover
@@ -1216,9 +731,9 @@ The figures below were measured by ``scripts/coverage_report.py``, called as
 ``make coverage`` calls it, on the data that ``.ci/run`` now collects: every
 unit testbench and the instrumented smt2 suites of ``make test VARIANT=smt2
 COVERAGE=1``, and the three lite reset suites of ``make top-<suite>
-VARIANT=lite COVERAGE=1`` (section 8.5). The report passed, and gave the same
-figures for every unit as in the rehearsal of section 8.1, where every suite
-of both builds ran instrumented. The following table gives them.
+VARIANT=lite COVERAGE=1`` (section 8). The report passed, and gave the same
+figures for every unit as an earlier run in which every suite of both builds
+ran instrumented. The following table gives them.
 
 ===========  ============  =====  ============  ========
 Unit         Lines         (%)    Branches      (%)
