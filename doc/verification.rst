@@ -681,7 +681,12 @@ Total             815.4     91.7    571.3    100.4    235.3
 ==============  =======  =======  =======  =======  =======
 
 The 14 mutants of dsc_rat, dsc_ckpt, dsc_free, dsc_tfill and dsc_tsel build
-the same testbenches without coverage, and were not timed again. Rolled loops were also tried where they did not pay.
+the same testbenches without coverage. Mutants 7 and 8 (dsc_rat), run one
+after the other by ``dv/mutants/run.sh`` on a table of their own with an empty
+ccache, took 157 and 161 CPU seconds before, by ``/usr/bin/time`` around
+``run.sh``, and 117 and 86 after, as ``run.sh`` now prints them for the build
+and test of each, at loads of 20 to 29 before and 14 to 40 after. The other
+mutants were not timed again. Rolled loops were also tried where they did not pay.
 The dsc_tc testbench took 48.5 CPU seconds before and 51.8 after, and the
 dsc_rob testbench 94.7 before and 101.6 after, because its seeds ran 1.8 times
 as long. The smt2 plain model (``make obj_smt2/Vdsc_top``, two jobs, eight
