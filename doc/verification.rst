@@ -651,12 +651,15 @@ instrumented smt2 suite, started after every other suite of test-smt2 and ran
 for its last 170 s. Each model's suites now run in a ``make`` of their own
 that starts once the model is built.
 
-A rehearsal of ``.ci/run`` with the changes of this section was started on
-the shared machine at a load of 20 and stopped after 24 minutes, when the
-shell that ran it ended. Other work had raised the load to 42 by then. It had
-ended install (21 s), lint-smt2 (409 s), elab-smt2 (70 s), lint-lite (479 s)
-and elab-lite (114 s), 153 CPU seconds together, and no model build, so
-``.ci/run`` has not been timed with these changes.
+Two rehearsals of ``.ci/run`` with the changes of this section were run on
+the shared machine and stopped before their end, so ``.ci/run`` has not been
+timed with these changes. The first ended after 24 minutes with the shell
+that ran it, at a load of 42 from other work. The second was stopped after 32
+minutes at a load of 53, when two proofs (rob_ages and rename_partition) had
+failed on ``FORMAL_TIMEOUT`` (1,800 s) for want of CPU and no top-level model
+had been built. In it install took 18 s, lint and elab of both builds 678 s
+and 115 CPU seconds in front, and the 17 mutants that ended took 26 to 143 CPU
+seconds each (dsc_rat 138 and 143).
 
 The work was cut by building five unit testbenches with loops rolled
 (``--unroll-count 1 --unroll-stmts 1``), as the scheduler, dispatch and replay
