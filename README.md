@@ -76,7 +76,7 @@ The tool flow and tool versions are described in `tools/README.rst`.
 | `make test VARIANT=smt2`       | Unit tests, harness tests and the top-level suites, ending with `N passed, N failed` |
 | `make test VARIANT=lite`       | The top-level suites of the lite build (the unit tests do not depend on the build) |
 | `make model`                   | Murphi models of the replay protocol (outside CI)      |
-| `make coverage`                | Line, branch and cover-point coverage of the instrumented test runs of both builds (`make test COVERAGE=1`; which suites run instrumented is given in `doc/verification.rst`, section 8.5) |
+| `make coverage`                | Line, branch and cover-point coverage of the instrumented test runs of both builds (`make test COVERAGE=1`; which suites run instrumented is given in `doc/verification.rst`, section 8) |
 | `make formal`                  | Proofs of the invariants at the reduced configuration, each with its depth or induction |
 | `make formal-planted`          | Deliberate test bugs applied to copies, each of which its proof must catch (outside CI) |
 | `make mutants`                 | Deliberate one-line faults applied to copies, each run against its test |
