@@ -7,7 +7,7 @@ DSC_TOP ?= dsc_top
 
 # Units laid out at the reduced sizes of the proofs, because their full size
 # (100,000 to 480,000 cells) does not finish within a layout run here
-DSC_SMALL_UNITS ?= dsc_rob dsc_ckpt dsc_rat dsc_disp dsc_sched dsc_replay
+DSC_SMALL_UNITS ?= dsc_rob dsc_ckpt dsc_rat dsc_disp dsc_sched
 DSC_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
 
 # =============================================================================
