@@ -69,11 +69,13 @@ pnr_work = $(CURDIR)/$(PNR_ROOT)/$(1)
 
 # The floorplan hook has the port clock follow the tree's insertion delay, as
 # the neighbours' registers do. The setting is kept in the design for every
-# later step.
+# later step. The platform hook, read as each step loads the design, keeps
+# the platform's own settings and adds the hold buffer cap of config.mk.
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk DSC_VARIANT=$(VARIANT) DSC_TOP=$(1) \
   WORK_HOME=$(call pnr_work,$(1)) NUM_CORES=$(PNR_CORES) PNR_TOOL=laypnr \
-  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl
+  POST_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_floorplan.tcl \
+  PLATFORM_TCL=$(CURDIR)/tools/pnr_platform.tcl
 
 # Each unit leaves its row in row.txt, whatever step it stops at
 pnr: FORCE
