@@ -6,7 +6,7 @@ DSC_VARIANT ?= smt2
 DSC_TOP ?= dsc_top
 
 # Units laid out at the reduced sizes of the proofs, because their full size
-# (100,000 to 480,000 cells) does not finish within a layout run here
+# was judged too large to finish within a layout run here
 DSC_SMALL_UNITS ?= dsc_rob dsc_ckpt dsc_rat dsc_disp dsc_sched
 DSC_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
 
@@ -64,3 +64,10 @@ export PLACE_PINS_ARGS  ?= -min_distance 1 -min_distance_in_tracks
 # gives paths between registers a few picoseconds less hold at the fast
 # corner. At 60 ps the repair stopped at its buffer cap with nothing gained.
 export HOLD_SLACK_MARGIN ?= 20
+
+# The trace cache's macro write data need hold buffers on most of their bits.
+# At the default cap of 20% of the cells both hold repairs stopped short, and
+# the setup repair after global routing left hold that no buffer could mend.
+ifeq ($(DSC_TOP),dsc_tc)
+  export HOLD_BUFFER_PERCENT ?= 40
+endif
