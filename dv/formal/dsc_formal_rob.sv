@@ -267,7 +267,7 @@ module dsc_formal_rob
   // entries of a thread from column 0 of its head row.
 
   // List slot width of dsc_rob, a local constant there
-  localparam int SlotWidth = 6;
+  localparam int SlotWidth = RobRowWidth;
 
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [RobColWidth-1:0] col_t;

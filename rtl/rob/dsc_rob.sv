@@ -33,8 +33,10 @@ module dsc_rob
     output pc_t     [ NumThreads-1:0] flush_pc
 );
 
-  // Row list of a thread, a circular queue of row numbers in program order
-  localparam int SlotWidth = 6;
+  // Row list of a thread, a circular queue of row numbers in program order.
+  // A list never holds more rows than its row count can express, so the slots
+  // wrap at the width of a row number.
+  localparam int SlotWidth = RobRowWidth;
   localparam int ListDepth = 2 ** SlotWidth;
 
   typedef logic [SlotWidth-1:0] slot_t;

@@ -5,7 +5,8 @@
 module dsc_rob_chk
   import dsc_pkg::*;
 #(
-    parameter int SlotWidth = 6
+    parameter int SlotWidth = RobRowWidth,
+    parameter int LeftWidth = SlotWidth + RobColWidth + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -51,7 +52,7 @@ module dsc_rob_chk
     // Walk read-out
     input logic                    walk_start,
     input thread_t                 walk_thread,
-    input logic    [          8:0] walk_left,
+    input logic    [LeftWidth-1:0] walk_left,
     input logic                    walk_done,
     input logic    [WalkWidth-1:0] walk_lane_valid
 );
@@ -158,7 +159,7 @@ module dsc_rob_chk
       walk_budget   <= '0;
     end else if (walk_start) begin
       walk_counting <= 1'b1;
-      walk_budget   <= 6'((walk_left + 9'(2 * WalkWidth - 1)) / 9'(WalkWidth));
+      walk_budget   <= 6'((int'(walk_left) + 2 * WalkWidth - 1) / WalkWidth);
     end else if (walk_counting) begin
       walk_budget <= walk_budget - 6'd1;
       if (walk_done || !pause[walk_thread]) begin

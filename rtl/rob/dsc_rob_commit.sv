@@ -5,8 +5,8 @@
 module dsc_rob_commit
   import dsc_pkg::*;
 #(
-    parameter int SlotWidth = 6,
-    parameter int ListDepth = 64
+    parameter int SlotWidth = RobRowWidth,
+    parameter int ListDepth = 2 ** SlotWidth
 ) (
     input logic clk,
     input logic rst_n,

@@ -5,7 +5,7 @@
 module dsc_rob_exc
   import dsc_pkg::*;
 #(
-    parameter int SlotWidth = 6
+    parameter int SlotWidth = RobRowWidth
 ) (
     input logic clk,
     input logic rst_n,

@@ -5,8 +5,8 @@
 module dsc_rob_walk
   import dsc_pkg::*;
 #(
-    parameter int SlotWidth = 6,
-    parameter int ListDepth = 64
+    parameter int SlotWidth = RobRowWidth,
+    parameter int ListDepth = 2 ** SlotWidth
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,7 +28,7 @@ module dsc_rob_walk
 );
 
   localparam int WindowRows = 3;
-  localparam int LeftWidth = 9;
+  localparam int LeftWidth = SlotWidth + RobColWidth + 1;
 
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [RobRowWidth-1:0] row_t;
