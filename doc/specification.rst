@@ -1261,9 +1261,10 @@ Proof                      Depth  Longest window within the depth
 Restore and serial rename  8      A line of three slots sent one slot a cycle from
                                   cycle 1 leaves R3 in cycle 5, and the registered
                                   resolution of its last exit is restored in cycle 7
-Invariant 1                10     A walk requested in cycle 7 reads its entries in
-                                  cycle 8, and its map writes are in the map and
-                                  its checkpoints freed in cycle 9
+Invariant 1                11     A walk requested in cycle 7 reads its entries in
+                                  cycle 8 and sends them in cycle 9, and its map
+                                  writes are in the map and its checkpoints freed
+                                  in cycle 10
 =========================  =====  ===================================================
 
 The resolution lane of these proofs is the one registered at the engine
@@ -1271,13 +1272,13 @@ boundary, which repairs in its own cycle. Its cycle-0 lane names only a branch
 that left R3 at least a cycle before. A walk starts only when both checkpoints
 of the thread are held, so its branch renames in cycle 3 at the earliest,
 leaves R3 in cycle 5, and its registered resolution comes in cycle 7.
-dsc_rename starts the walk in that cycle, and the proof's ROB buffer, like dsc_rob, takes the
-start in the cycle of the walk's own partial flush. The buffer reads the
-entries in the next cycle, cycle 8, one cycle sooner than dsc_rob. A cover of
-the proof wrapper at the same depth reaches the first and the last map write
-of a walk in the map in cycle 9. A walk read in two cycles ends in cycle 10 at
-the earliest, so invariant 1 is proved through walks of one read-out cycle,
-and longer walks are covered in simulation only.
+dsc_rename starts the walk in that cycle, and dsc_rob, which runs in the
+proof at 4 rows of 4 entries, takes the start in the cycle of the walk's own
+partial flush. It reads the entries in the next cycle, cycle 8, and sends
+them in cycle 9. A cover of the proof wrapper at the same depth reaches the
+first and the last map write of a walk in the map in cycle 10. A walk read in
+two cycles ends in cycle 11 at the earliest, so invariant 1 is proved through
+walks of one read-out cycle, and longer walks are covered in simulation only.
 
 11.2 Scheduling Proof
 =====================

@@ -1256,8 +1256,8 @@ dsc_tsel), because the harness never presents these meetings at the ports.
 
 The invariants of the Dschubba-SMT Specification, section 11, are proved by
 SymbiYosys on the real units: dsc_rat, dsc_free and dsc_ckpt inside
-dsc_rename, the ROB's architectural maps and release (dsc_rob_map), one
-dsc_sched_bank with its ports, and dsc_rob. The units are elaborated with
+dsc_rename, dsc_rename together with dsc_rob, one dsc_sched_bank with its
+ports, and dsc_rob alone. The units are elaborated with
 ``DSC_SMALL``. Its rename sizes are given in the following table, and its
 scheduler and ROB sizes in the specification, section 11.2. Every other
 constant keeps its full value.
@@ -1283,7 +1283,8 @@ that holds the unit. Under ``DSC_FORMAL`` or ``FORMAL`` the checker gives the
 proof the same property as a clocked immediate assertion. The partition of
 invariant 1 spans the rename block and the ROB, so it is an assertion of the
 proof wrapper (``dv/formal/dsc_rename_fv.sv``), and in simulation the
-harness's reference model checks the same partition.
+harness's reference model checks the same partition. The rename proofs read
+their units through the build's file list (``rtl/dsc_smt2.f``).
 
 10.1 Proofs
 -----------
@@ -1340,27 +1341,34 @@ do not reach each other's state. Their rules are these:
 * a resolution names a branch that had left R3 before the cycle of its lane
   of cycle 0, is still in flight and is unresolved, with the age and
   checkpoint reference it left R3 with,
-* the resolution lane is the one registered at the engine boundary, the lane
-  of cycle 0 is given with it, and an accepted mispredict on it comes with its
-  partial flush in the same cycle,
-* a full flush in the cycle of a resolution squashes it, and every flush other
-  than a mispredict's squashes the whole thread.
+* the resolution lane is the one registered at the engine boundary, and the
+  lane of cycle 0 is given with it.
 
 rename_serial has no commits and no walks, and every resolution names a branch
-that holds a checkpoint. In rename_partition and its walk cover the order,
-commit, resolution and walk ports of the ROB are driven by a four-entry buffer
-in the wrapper, which stands in for dsc_rob. Uops enter it as they leave R3,
-commit takes at most two of the oldest a cycle and never an unresolved branch,
-commit stops while the thread waits for or runs a walk, and a walk reads the
-entries from the oldest up to the branch, one or two a cycle, naming the
-checkpoints of the unresolved branches it reads. As in dsc_rob, a walk start
-is taken in any cycle, that of the walk's own partial flush included, and the
-read-out goes on while the thread's commit is paused and the thread is not
-flushed. The buffer sends the first entries in the cycle after the start, one
-cycle sooner than dsc_rob. The architectural maps, the
-released tags and the commit heads come from the real dsc_rob_map. The buffer
-is a model of a unit in place of the unit, and it is listed in the known
-issues (formal-partition-rob) with the reasons that dsc_rob is not yet used.
+that holds a checkpoint. Its flushes are free within two more rules: an
+accepted mispredict comes with its partial flush in the same cycle, and every
+other flush squashes the whole thread.
+
+In rename_partition and its walk cover dsc_rename runs with dsc_rob at the
+reduced size of 4 rows of 4 entries. dsc_rob makes every flush and drives the
+walk read-out, the released tags, the commit heads and the architectural maps
+from its own state. The wrapper drives the ports of dsc_rob that come from
+outside the two units, with these rules:
+
+* dispatch writes each bundle that leaves R3 outside its thread's flush cycle,
+  into the thread's tail row and then into a row that is neither held nor
+  being released, with consecutive ages that a partial flush hands out again,
+* the thread holds at most 3 of the 4 rows, as its ROB cap allows,
+* a completion names a held uop that has not completed since its write, with
+  or without an exception, and two lanes never name one uop,
+* a resolution of cycle 0 names a held branch that has had none since its
+  write, with the age and checkpoint reference that dsc_rob holds for it, and
+  the branch is still held when the registered lane acts.
+
+The held state, ages and checkpoint references of these rules are read from
+dsc_rob's entries. Completions come on lanes 0 and 1 only and the poison
+masks stay clear, because a bundle of these proofs holds at most two uops and
+no load runs. Both narrow the neighborhood (known issue formal-partition-rob).
 
 10.3 Planted Bugs
 -----------------
@@ -1373,11 +1381,10 @@ failed assertion. The bugs of sched_bank and rob_reuse run in a bounded task
 of the same properties, because a failed induction step alone is no
 counterexample, and the bug of rename_isolation fails in its base case.
 rename_partition has a second bug, ckpt-walk-head, in the head restore of a
-walk. At depth 9 it was caught in step 8 by the assertion that no speculative
-mapping names a free tag, which showed that the depth reached a walk's map
-writes. Since the walk moved a cycle later, its run at depth 10 timed out
-after 1,800 s on a loaded machine without a verdict (known issue
-rename_partition-walk). The bugs are given in the following table.
+walk. At depth 11 it is caught in step 10 by the assertion that no speculative
+mapping names a free tag, the cycle in which a walk's map writes are first in
+the map, which shows that the depth reaches them. The bugs are given in the
+following table.
 
 ===================  ================  ============  ===================================
 Id                   Proof             Unit          Bug
@@ -1407,50 +1414,61 @@ rob-row-release      rob_reuse         dsc_rob       A row returns to the pool w
 ------------
 
 The results are given in the following table. Each row was measured by
-``make formal``, which ran the proofs two at a time on a machine shared with
-other builds at a load average of 14 to 21, and each proof alone is made by
-``make build/formal/<proof>.result``. The time is the CPU time of the run as
-``prove.sh`` prints it. The planted bugs were run by
-``make formal-planted FORMAL_JOBS=1`` on the same sources.
+``make formal FORMAL_TIMEOUT=3600``, which ran the proofs two at a time on a
+machine shared with other builds at a load average of 14 to 70, and each proof
+alone is made by ``make build/formal/<proof>.result``. The time is the CPU
+time of the run as ``prove.sh`` prints it.
 
 ================  ==============================  ===========  ========  ===============
 Proof             Size                            Bound        CPU (s)   Planted bug
 ================  ==============================  ===========  ========  ===============
-rename_isolation  8 tags a class, 2 threads,      induction          25  caught
+rename_isolation  8 tags a class, 2 threads,      induction          28  caught
                   3 registers, 2 checkpoints
-rename_serial     The same, traffic on thread 0   depth 8            72  caught
-rename_partition  The same, traffic on thread 0   depth 10          252  2 caught
-rename_walk       The same                        cover 10           41  none (cover)
-sched_bank        One bank of 4 entries, its 3    induction          76  3 caught
+rename_serial     The same, traffic on thread 0   depth 8            42  caught
+rename_partition  The same with dsc_rob at 4      depth 11          994  2 caught
+                  rows of 4 entries
+rename_walk       The same                        cover 11          320  none (cover)
+sched_bank        One bank of 4 entries, its 3    induction          97  3 caught
                   ports, 4 poison bits
-rob               dsc_rob with 4 rows of 4        depth 6            17  caught
+rob               dsc_rob with 4 rows of 4        depth 6            20  caught
                   entries, resolution and walk
                   lanes idle
-rob_reuse         The same                        induction          31  caught
+rob_reuse         The same                        induction          17  caught
 ================  ==============================  ===========  ========  ===============
 
-The seven runs took 491 s of CPU and 401 s of wall time in all at depth 9 of
-rename_partition and rename_walk. Alone on an idle machine rename_partition
-took 92 s of CPU and rob 11 s at that depth. Once the wrapper's resolution lane
-became the registered copy of a cycle-0 input, the walk moved one cycle later,
-and rename_partition at depth 10 took 252 s of CPU and rename_walk at depth 10
-about 41 s, measured by SymbiYosys runs of the two tasks at a load average of
-about 12.
-``make formal-planted`` caught all nine planted bugs, one at a time, in 320 s
-of CPU and 536 s of wall time. ``FORMAL_TIMEOUT`` is set to 1,800 s so that a
-run on a loaded machine can end. The time on 2 idle cores was not measured.
+The ten proofs of ``make formal``, those of section 10.5 included, took
+2,634 s of CPU and 2,425 s of wall time in all. The planted bugs of
+rename_partition were run one at a time by
+``make build/formal/planted/<id>.result``: free-flush-head was caught in step 8
+in 226 s of CPU and ckpt-walk-head in step 10 in 489 s. The others were run
+by ``make formal-planted FORMAL_JOBS=1`` before dsc_rob joined the partition
+proof, and the two of dsc_rob again by their own targets after its list slot
+width became 2 bits at this size. ``FORMAL_TIMEOUT`` is 1,800 s in CI, so that
+a run on a loaded machine can end, but rename_partition took 1,836 s of wall
+time here and rob_ages 1,850 s, so at that load both would have timed out in
+CI. rename_walk reached its covers after 47 s and spent the rest of its time
+writing their trace. The time on 2 idle cores was not measured.
+
+Before dsc_rob joined it, rename_partition drove the ROB's ports from a
+four-entry buffer in the wrapper, which sent a walk's entries in the cycle
+after the start, one cycle sooner than dsc_rob. That proof passed at depth 10
+in 252 s of CPU, and there ckpt-walk-head was caught in step 9 in 194 s of
+CPU at a load average of 5 to 15. With dsc_rob the proof took 153 s of CPU at
+depth 10, where no walk reaches the map, and 1,027 s at depth 11 at a load
+average of about 20. At depth 11 step 8 had not ended after 4 minutes with
+Yices or 3 minutes with Boolector, against 21 s with Bitwuzla, so both runs
+were stopped.
 
 rename_walk is a cover of the rename_partition wrapper at the same depth. It
 passes only when a walk's first map write and its last map write each reach
 the map within the depth, so a change that moves the walk later fails
 ``make formal`` rather than leaving the walk outside the proof. Both are
-reached in cycle 9: the branch without a checkpoint renames in cycle 3 while
+reached in cycle 10: the branch without a checkpoint renames in cycle 3 while
 both checkpoints of the thread are held and leaves R3 in cycle 5, its
-registered resolution in cycle 7 starts the walk, the buffer reads the entries
-in cycle 8 and the map holds them in cycle 9. A cover at depth 13 found both
-writes in cycle 9 and none sooner. Before that change they were reached in
-cycle 8, and a walk read in two cycles ended in cycle 9 at the earliest, so
-such walks now end in cycle 10 or later, outside the depth (known issue
+registered resolution in cycle 7 starts the walk, dsc_rob reads the entries in
+cycle 8 and sends them in cycle 9, and the map holds them in cycle 10. A cover
+at depth 13 found both writes in cycle 10 and none sooner. A walk read in two
+cycles ends in cycle 11 at the earliest, outside the depth (known issue
 rename_partition-walk).
 
 The ROB's induction of the age order, rob_ages, rob_group_ages and rob_order,
@@ -1502,8 +1520,9 @@ rob-row-release runs as a bounded proof of the same properties at 6 steps and
 is caught in step 5.
 
 The two properties of age order stay bounded at 6 steps in rob, which runs
-without the invariants. At 9 steps its step 6 had not ended after 10 minutes
-with Bitwuzla, whether the task asserted every property or the two alone,
+without the invariants. At 9 steps, with the list slots of 6 bits that dsc_rob
+then had at every size, its step 6 had not ended after 10 minutes with
+Bitwuzla, whether the task asserted every property or the two alone,
 assumed the invariants that rob_reuse proves, or was first reduced by Yosys's
 register optimizations.
 
@@ -1516,17 +1535,19 @@ cycle, and the group's ages with the entries' ages assumed in the cycle before
 only (the define ``DSC_ROB_AGES``). Both therefore hold by induction over
 cycles: the group's ages of a cycle follow from both invariants in the cycle
 before, and the entries' ages then follow as well. The CPU times were
-measured by each task's own target (``make build/formal/<task>.result``) on
-the shared machine, where the three together passed in 503 s of CPU and 461 s
-of wall time.
+measured by ``make formal`` (section 10.4). With the earlier list slots of 6
+bits the three took 362, 97 and 23 s by their own targets. rob_ages took
+longer once the slots became 2 bits at this size, 875 s of CPU by its own
+target at a load average of about 17, and a run with Yices had not ended
+after 5 minutes.
 
 ==============  ===========================================  =========  ========
 Task            Asserted, with the invariants assumed        Bound      CPU (s)
 ==============  ===========================================  =========  ========
-rob_ages        Entries' ages, with the group's ages         induction       362
-rob_group_ages  Group's ages, with the entries' ages in the  induction        97
+rob_ages        Entries' ages, with the group's ages         induction     1,004
+rob_group_ages  Group's ages, with the entries' ages in the  induction        78
                 cycle before
-rob_order       a_commit_oldest and a_commit_order, with     induction        23
+rob_order       a_commit_oldest and a_commit_order, with     induction        34
                 every invariant
 ==============  ===========================================  =========  ========
 

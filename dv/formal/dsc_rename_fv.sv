@@ -44,8 +44,11 @@ module dsc_rename_fv
     input logic                                line_start,
     input logic                                line_pair,
 
-    // Commit group size
-    input logic         [                 1:0] commit_group
+    // Pool rows taken at dispatch and completions of the ROB's uops
+    input logic         [                 1:0][RobRowWidth-1:0] rob_new_row,
+    input logic         [                 1:0] comp_pick,
+    input rob_id_t      [                 1:0] comp_id,
+    input logic         [                 1:0] comp_exception
 );
 
   // ===========================================================================
@@ -104,6 +107,7 @@ module dsc_rename_fv
   assign releases.fp_commits  = release_fp_commits;
 `endif
 
+`ifndef DSC_PROOF_PARTITION
   assign flush.valid        = flush_valid;
   assign flush.all          = flush_all;
   assign flush.age          = flush_age;
@@ -112,6 +116,7 @@ module dsc_rename_fv
   assign flush.arch_map     = arch_map_drive;
   assign flush.oldest_valid = '0;
   assign flush.oldest_age   = '0;
+`endif
 
   assign resolve.valid       = resolve_valid;
   assign resolve.res         = resolve_res;
@@ -133,11 +138,13 @@ module dsc_rename_fv
     end
   end
 
+`ifndef DSC_PROOF_PARTITION
   assign walk.lane_valid  = walk_lane_valid_drive;
   assign walk.lane        = walk_lane_drive;
   assign walk.done        = walk_done_drive;
   assign walk.keep        = walk_keep_drive;
   assign walk.commit_head = walk_commit_head_drive;
+`endif
 
   // ===========================================================================
   // Rename block
@@ -176,14 +183,19 @@ module dsc_rename_fv
   logic full_flush;
   logic mispredict;
 
-  assign r1_take    = rst_n && bundle_valid && !flush_valid[0] && !hold[0];
-  assign full_flush = flush_valid[0] && flush_all[0];
+  assign r1_take    = rst_n && bundle_valid && !flush.valid[0] && !hold[0];
+  assign full_flush = flush.valid[0] && flush.all[0];
   assign mispredict = rst_n && resolve_valid[0] && resolve_res[0].mispredict && !full_flush;
 
   // Thread 0 only
   always_comb begin
     assume (bundle_thread == 1'b0);
-    assume (!resolve_valid[1] && !flush_valid[1]);
+    assume (!resolve_valid[1]);
+`ifdef DSC_PROOF_PARTITION
+    assume (!resolve_early_valid[1]);
+`else
+    assume (!flush_valid[1]);
+`endif
   end
 
   // ---------------------------------------------------------------------------
@@ -310,7 +322,7 @@ module dsc_rename_fv
 
   // A repair or flush of the thread ends the line, the rest being wrong path
   always_ff @(posedge clk) begin
-    if (!rst_n || mispredict || flush_valid[0]) begin
+    if (!rst_n || mispredict || flush.valid[0]) begin
       line_active_q <= 1'b0;
       line_next_q   <= '0;
     end else if (in_line && r1_take) begin
@@ -382,6 +394,7 @@ module dsc_rename_fv
     assume (int'(bundle_fp_dsts) == fp_count);
   end
 
+`ifndef DSC_PROOF_PARTITION
   // The registered lane brings its partial flush in the same cycle, and any
   // other flush is a full one
   always_comb begin
@@ -394,6 +407,7 @@ module dsc_rename_fv
       end
     end
   end
+`endif
 
 `ifdef DSC_PROOF_SERIAL
   // ---------------------------------------------------------------------------
@@ -491,219 +505,233 @@ module dsc_rename_fv
 
 `endif
 `ifdef DSC_PROOF_PARTITION
+  map_t [NumThreads-1:0] arch_map_q;
+
   // ---------------------------------------------------------------------------
-  // Reorder buffer order, commit and walk
+  // Reorder buffer
   // ---------------------------------------------------------------------------
 
-  localparam int RobSlots = 4;
+  typedef logic [RobRowWidth-1:0] row_t;
+  typedef logic [RobColWidth-1:0] col_t;
 
-  typedef logic [1:0] slot_t;
+  dsc_rob_if rob_link ();
+  dsc_commit_if commit_link ();
+  dsc_poison_if poison_link ();
+  dsc_event_if rob_events ();
 
-  typedef struct packed {
-    map_write_t dst;
-    logic       branch;
-    logic       resolved;
-    ckpt_ref_t  ckpt;
-    age_t       age;
-  } fv_entry_t;
+  logic      [NumCompLanes-1:0] comp_valid;
+  complete_t [NumCompLanes-1:0] comp;
 
-  fv_entry_t [RobSlots-1:0] entry_q;
-  slot_t head_q;
-  logic [2:0] count_q;
-  age_t age_next_q;
-  logic [1:0][2:0] inflight_q;
+  // Loads take no poison bits here
+  assign poison_link.clear  = '0;
+  assign poison_link.cancel = '0;
 
-  function automatic slot_t slot_at(slot_t head, int offset);
-    return slot_t'(int'(head) + offset);
-  endfunction
+  dsc_rob u_rob (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dispatch     (rob_link),
+      .free_list    (releases),
+      .flush        (flush),
+      .walk         (walk),
+      .retire       (commit_link),
+      .resolve      (resolve),
+      .poison       (poison_link),
+      .events       (rob_events),
+      .comp_valid   (comp_valid),
+      .comp         (comp),
+      .commit_valid (),
+      .commit_thread(),
+      .commit       (),
+      .trap_valid   (),
+      .trap         (),
+      .flush_valid  (),
+      .flush_all    (),
+      .flush_age    (),
+      .flush_pc     ()
+  );
 
-  // Room for every uop between R1 and the buffer
+  assign arch_map_q = u_rob.u_map.map_q;
+
+  // Dispatch writes a renamed bundle outside its thread's flush cycle, into
+  // the tail row first and then a new row of the pool, with consecutive ages
+  // that a partial flush hands out again
+  logic                disp_fire;
+  logic                tail_open_q;
+  row_t                tail_row_q;
+  logic [         2:0] tail_col_q;
+  age_t                disp_age_q;
+  logic [ RobRows-1:0] row_busy_q;
+  logic [         2:0] disp_lanes;
+  logic [         2:0] tail_free;
+  logic [         2:0] spill;
+  logic [         1:0] rows_needed;
+
+  assign disp_fire = rst_n && rename.valid && !flush.valid[0];
+
   always_comb begin
-    int lanes_in;
-    lanes_in = 0;
+    disp_lanes = '0;
     for (int l = 0; l < BundleWidth; l++) begin
-      lanes_in += int'(lane_drive[l].valid);
+      disp_lanes = disp_lanes + 3'(rename.lane_valid[l]);
+    end
+    tail_free   = tail_open_q ? 3'd4 - tail_col_q : 3'd0;
+    spill       = (disp_lanes > tail_free) ? disp_lanes - tail_free : 3'd0;
+    rows_needed = (spill == 3'd0) ? 2'd0 : (spill > 3'd4) ? 2'd2 : 2'd1;
+  end
+
+  always_comb begin
+    logic [2:0] rank;
+    rank = '0;
+    rob_link.valid         = disp_fire;
+    rob_link.thread        = rename.thread;
+    rob_link.new_row_valid = {disp_fire && rows_needed == 2'd2, disp_fire && rows_needed != 2'd0};
+    rob_link.new_row       = rob_new_row;
+    for (int l = 0; l < BundleWidth; l++) begin
+      logic [2:0] over;
+      over                       = rank - tail_free;
+      rob_link.lane_valid[l]     = disp_fire && rename.lane_valid[l];
+      rob_link.entry[l]          = '0;
+      rob_link.entry[l].rob_id   = (rank < tail_free)
+          ? {tail_row_q, col_t'(tail_col_q + rank)} : {rob_new_row[over[2]], col_t'(over[1:0])};
+      rob_link.entry[l].age      = disp_age_q + age_t'(rank);
+      rob_link.entry[l].pc       = rename.lane[l].uop.pc;
+      rob_link.entry[l].rvc      = rename.lane[l].uop.rvc;
+      rob_link.entry[l].fu       = rename.lane[l].uop.fu;
+      rob_link.entry[l].op       = rename.lane[l].uop.op;
+      rob_link.entry[l].dst      = rename.lane[l].uop.dst;
+      rob_link.entry[l].dst_tag  = rename.lane[l].dst_tag;
+      rob_link.entry[l].prev_tag = rename.lane[l].prev_tag;
+      rob_link.entry[l].ckpt     = rename.lane[l].ckpt;
+      rob_link.entry[l].trace    = rename.lane[l].trace;
+      rank                       = rank + 3'(rename.lane_valid[l]);
+    end
+  end
+
+  // The thread holds at most 3 rows, so that its 2-bit row count never wraps,
+  // and takes rows that the pool holds free
+  always_comb begin
+    if (disp_fire) begin
+      assume (3'(rob_link.rows_held[0]) + 3'(rows_needed) <= 3'(RobRows - 1));
+      for (int k = 0; k < 2; k++) begin
+        if (rob_link.new_row_valid[k]) begin
+          assume (!row_busy_q[rob_new_row[k]]);
+        end
+      end
+      if (rob_link.new_row_valid[1]) begin
+        assume (rob_new_row[1] != rob_new_row[0]);
+      end
     end
     if (bundle_valid) begin
-      assume (int'(count_q) + int'(inflight_q[0]) + int'(inflight_q[1]) + lanes_in <= RobSlots);
       assume (int'(bundle_int_dsts) <= int'(avail.int_free[0]));
       assume (int'(bundle_fp_dsts) <= int'(avail.fp_free[0]));
     end
   end
 
   always_ff @(posedge clk) begin
-    int lanes_in;
-    lanes_in = 0;
-    for (int l = 0; l < BundleWidth; l++) begin
-      lanes_in += int'(lane_drive[l].valid);
-    end
     if (!rst_n) begin
-      inflight_q <= '0;
+      tail_open_q <= 1'b0;
+      row_busy_q  <= '0;
+      disp_age_q  <= '0;
     end else begin
-      inflight_q[0] <= r1_take ? 3'(lanes_in) : 3'd0;
-      inflight_q[1] <= inflight_q[0];
+      row_busy_q <= row_busy_q & ~rob_link.row_release;
+      if (flush.valid[0] || (tail_open_q && rob_link.row_release[tail_row_q])) begin
+        tail_open_q <= 1'b0;
+      end
+      if (flush.valid[0] && !flush.all[0]) begin
+        disp_age_q <= flush.age[0];
+      end else if (disp_fire) begin
+        disp_age_q <= disp_age_q + age_t'(disp_lanes);
+      end
+      if (disp_fire) begin
+        for (int k = 0; k < 2; k++) begin
+          if (rob_link.new_row_valid[k]) begin
+            row_busy_q[rob_new_row[k]] <= 1'b1;
+          end
+        end
+        if (rows_needed == 2'd0) begin
+          tail_col_q <= tail_col_q + disp_lanes;
+        end else begin
+          tail_open_q <= 1'b1;
+          tail_row_q  <= rob_new_row[rows_needed-1];
+          tail_col_q  <= (rows_needed == 2'd2) ? spill - 3'd4 : spill;
+        end
+      end
     end
   end
 
-  // Commit group, oldest first, never past an unresolved branch or in a walk
-  logic [2:0] commit_count;
-  logic [CommitWidth-1:0] commit_write;
-  areg_t [CommitWidth-1:0] commit_dst;
-  ptag_t [CommitWidth-1:0] commit_tag;
+  // Completions come on lanes 0 and 1, each for a held uop that has not
+  // completed since its write, and never twice in one cycle
+  logic [RobEntries-1:0] done_q;
 
-  assign commit_count = {1'b0, commit_group};
+  always_comb begin
+    comp_valid = '0;
+    comp       = '0;
+    for (int l = 0; l < 2; l++) begin
+      comp_valid[l]     = comp_pick[l];
+      comp[l].rob_id    = comp_id[l];
+      comp[l].exception = comp_exception[l];
+    end
+  end
 
   always_comb begin
     if (rst_n) begin
-      assume (commit_count <= count_q && commit_count <= 3'd2);
-      if (walk.pause[0]) begin
-        assume (commit_count == '0);
+      for (int l = 0; l < 2; l++) begin
+        if (comp_pick[l]) begin
+          assume (u_rob.state[comp_id[l][RobIdWidth-1:RobColWidth]][comp_id[l][RobColWidth-1:0]].valid);
+          assume (!done_q[comp_id[l]]);
+        end
       end
-    end
-    commit_write = '0;
-    commit_dst   = '0;
-    commit_tag   = '0;
-    for (int i = 0; i < 2; i++) begin
-      fv_entry_t entry;
-      entry = entry_q[slot_at(head_q, i)];
-      if (rst_n && i < int'(commit_count)) begin
-        assume (!entry.branch || entry.resolved);
-        commit_write[i] = entry.dst.valid;
-        commit_dst[i]   = entry.dst.areg;
-        commit_tag[i]   = entry.dst.tag;
-      end
+      assume (!(comp_pick[0] && comp_pick[1] && comp_id[0] == comp_id[1]));
     end
   end
 
-  map_t [NumThreads-1:0] arch_map;
-  heads_t [NumThreads-1:0] commit_head;
+  // A resolution names a held branch that has had none, with its age and
+  // checkpoint, and that branch is still held when the registered lane acts
+  logic    [RobEntries-1:0] resolved_q;
+  rob_id_t                  early_id;
+  row_t                     early_row;
+  col_t                     early_col;
+  row_t                     res_row;
+  col_t                     res_col;
 
-  dsc_rob_map u_rob_map (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .write      (commit_write),
-      .thread     (1'b0),
-      .dst        (commit_dst),
-      .tag        (commit_tag),
-      .arch_map   (arch_map),
-      .commit_head(commit_head),
-      .free_list  (releases)
-  );
-
-  assign arch_map_drive         = arch_map;
-  assign walk_commit_head_drive = commit_head;
-
-  // A resolution names an unresolved branch still in the buffer, which its
-  // lane of cycle 0 already named, so the branch entered a cycle before
-  slot_t resolved_slot;
-  int resolved_offset;
-  logic [RobSlots-1:0] entered_q;
-
-  assign resolved_slot   = slot_t'(resolve_res[0].rob_id);
-  assign resolved_offset = int'(slot_t'(resolved_slot - head_q));
+  assign early_id  = resolve_early_res[0].rob_id;
+  assign early_row = early_id[RobIdWidth-1:RobColWidth];
+  assign early_col = early_id[RobColWidth-1:0];
+  assign res_row   = resolve_res[0].rob_id[RobIdWidth-1:RobColWidth];
+  assign res_col   = resolve_res[0].rob_id[RobColWidth-1:0];
 
   always_comb begin
+    if (rst_n && resolve_early_valid[0]) begin
+      assume (u_rob.state[early_row][early_col].valid);
+      assume (u_rob.state[early_row][early_col].needs_resolve);
+      assume (!resolved_q[early_id]);
+      assume (resolve_early_res[0].age == u_rob.payload[early_row][early_col].age);
+      assume (resolve_early_res[0].ckpt == u_rob.payload[early_row][early_col].ckpt);
+      assume (resolve_early_res[0].poison == '0);
+    end
     if (rst_n && resolve_valid[0]) begin
-      assume (resolve_res[0].rob_id == rob_id_t'(resolved_slot));
-      assume (resolved_offset < int'(count_q));
-      assume (!entered_q[resolved_slot]);
-      assume (entry_q[resolved_slot].branch && !entry_q[resolved_slot].resolved);
-      assume (resolve_res[0].age == entry_q[resolved_slot].age);
-      assume (resolve_res[0].ckpt == entry_q[resolved_slot].ckpt);
-    end
-  end
-
-  // Walk of the entries up to the branch, two a cycle at most. A start is
-  // taken in any cycle, that of its own partial flush included, and the
-  // read-out goes on while the thread's commit is paused and it is not
-  // flushed, as in the ROB.
-  logic walking_q;
-  logic walk_go;
-  logic [2:0] walk_next_q;
-  logic [2:0] walk_last_q;
-
-  assign walk_go = walking_q && !walk.start && walk.pause[0] && !flush_valid[0];
-
-  always_comb begin
-    walk_lane_valid_drive = '0;
-    walk_lane_drive       = '0;
-    walk_keep_drive       = '0;
-    walk_done_drive       = 1'b0;
-    if (walk_go) begin
-      for (int i = 0; i < 2; i++) begin
-        fv_entry_t entry;
-        entry = entry_q[slot_at(head_q, int'(walk_next_q) + i)];
-        if (int'(walk_next_q) + i <= int'(walk_last_q) && (i == 0 || walk_lane[0].valid)) begin
-          walk_lane_valid_drive[i] = 1'b1;
-          walk_lane_drive[i]       = entry.dst;
-          if (entry.branch && !entry.resolved && entry.ckpt.valid) begin
-            walk_keep_drive[entry.ckpt.id] = 1'b1;
-          end
-          if (int'(walk_next_q) + i == int'(walk_last_q)) begin
-            walk_done_drive = 1'b1;
-          end
-        end
-      end
+      assume (u_rob.state[res_row][res_col].valid);
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      walking_q <= 1'b0;
-    end else if (walk.start && walk.thread == 1'b0) begin
-      walking_q   <= 1'b1;
-      walk_next_q <= '0;
-      walk_last_q <= 3'(slot_t'(slot_t'(walk.last) - head_q));
-    end else if (!walk_go || walk_done_drive) begin
-      walking_q <= 1'b0;
+      done_q     <= '0;
+      resolved_q <= '0;
     end else begin
-      walk_next_q <= walk_next_q + 3'(walk_lane_valid_drive[0]) + 3'(walk_lane_valid_drive[1]);
-    end
-  end
-
-  // Buffer contents
-  always_ff @(posedge clk) begin
-    logic [2:0] count;
-    slot_t head;
-    if (!rst_n) begin
-      head_q     <= '0;
-      count_q    <= '0;
-      age_next_q <= '0;
-      entered_q  <= '0;
-    end else begin
-      head  = slot_at(head_q, int'(commit_count));
-      count = count_q - commit_count;
-      entered_q <= '0;
-      if (resolve_valid[0]) begin
-        entry_q[resolved_slot].resolved <= 1'b1;
-        if (resolve_res[0].mispredict) begin
-          count = 3'(resolved_offset + 1) - commit_count;
+      for (int l = 0; l < 2; l++) begin
+        if (comp_pick[l]) begin
+          done_q[comp_id[l]] <= 1'b1;
         end
       end
-      if (full_flush) begin
-        count = '0;
-      end else if (rename.valid && rename.thread == 1'b0) begin
-        for (int l = 0; l < BundleWidth; l++) begin
-          if (rename.lane_valid[l]) begin
-            entered_q[slot_at(head, int'(count))] <= 1'b1;
-            entry_q[slot_at(head, int'(count))] <= '{
-                dst: '{
-                    valid: rename.lane[l].dst_tag.valid,
-                    areg: rename.lane[l].uop.dst.areg,
-                    tag: rename.lane[l].dst_tag.tag
-                },
-                branch: rename.lane[l].uop.fu inside {FuBr, FuJalr},
-                resolved: 1'b0,
-                ckpt: rename.lane[l].ckpt,
-                age: age_next_q + age_t'(l)
-            };
-            count = count + 3'd1;
-          end
-        end
-        age_next_q <= age_t'(age_next_q + age_t'(BundleWidth));
+      if (resolve_early_valid[0]) begin
+        resolved_q[early_id] <= 1'b1;
       end
-      head_q  <= head;
-      count_q <= count;
+      for (int l = 0; l < BundleWidth; l++) begin
+        if (rob_link.lane_valid[l]) begin
+          done_q[rob_link.entry[l].rob_id]     <= 1'b0;
+          resolved_q[rob_link.entry[l].rob_id] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -717,8 +745,8 @@ module dsc_rename_fv
       walk_written_q <= 1'b0;
       walk_ended_q   <= 1'b0;
     end else begin
-      walk_written_q <= walk_lane_valid_drive[0];
-      walk_ended_q   <= walk_done_drive;
+      walk_written_q <= walk.lane_valid[0];
+      walk_ended_q   <= walk.done;
     end
   end
 
@@ -778,7 +806,7 @@ module dsc_rename_fv
             end
           end
           for (int r = 0; r < NumArchRegs; r++) begin
-            if (u_rob_map.map_q[t][r].fp == 1'(c) && int'(u_rob_map.map_q[t][r].idx) == p) begin
+            if (arch_map_q[t][r].fp == 1'(c) && int'(arch_map_q[t][r].idx) == p) begin
               held++;
             end
           end

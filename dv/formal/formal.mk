@@ -12,8 +12,8 @@ FORMAL_TABLE := dv/formal/planted.tsv
 # Each entry is proof:job file:task, the longest first. rob_ages,
 # rob_group_ages and rob_order prove the ROB's age order by induction.
 FORMAL_PROOFS := \
-  rob_ages:dv/formal/rob.sby:ages \
   rename_partition:dv/formal/rename.sby:partition \
+  rob_ages:dv/formal/rob.sby:ages \
   rob_group_ages:dv/formal/rob.sby:group_ages \
   sched_bank:dv/formal/sched_bank.sby:prove \
   rename_walk:dv/formal/rename.sby:walk \
