@@ -1440,10 +1440,11 @@ The ten proofs of ``make formal``, those of section 10.5 included, took
 2,634 s of CPU and 2,425 s of wall time in all. The planted bugs of
 rename_partition were run one at a time by
 ``make build/formal/planted/<id>.result``: free-flush-head was caught in step 8
-in 226 s of CPU and ckpt-walk-head in step 10 in 489 s. The others were run
-by ``make formal-planted FORMAL_JOBS=1`` before dsc_rob joined the partition
-proof, and the two of dsc_rob again by their own targets after its list slot
-width became 2 bits at this size. ``FORMAL_TIMEOUT`` is 1,800 s in CI, so that
+in 226 s of CPU and ckpt-walk-head in step 10 in 489 s. The bugs of rob,
+rob_reuse, rename_isolation and rename_serial were caught again by their own
+targets on the same sources. The three of sched_bank were caught by
+``make formal-planted FORMAL_JOBS=1`` in an earlier round and were not run
+again. ``FORMAL_TIMEOUT`` is 1,800 s in CI, so that
 a run on a loaded machine can end, but rename_partition took 1,836 s of wall
 time here and rob_ages 1,850 s, so at that load both would have timed out in
 CI. rename_walk reached its covers after 47 s and spent the rest of its time
