@@ -43,3 +43,11 @@ report_checks -path_count 10 -from [all_registers -clock_pins] -to [all_register
 if {![catch {get_pins -hierarchical *payload_q*/CLK} payload] && [llength $payload] > 0} {
   report_checks -path_count 10 -from $payload -digits 1
 }
+
+# Paths into the select loop's operand state and the dispatch ready table, which
+# the steering paths can crowd out of the worst paths
+foreach {pattern} {*u_operand.*/D *u_ready.*/D} {
+  if {![catch {get_pins -hierarchical $pattern} ends] && [llength $ends] > 0} {
+    report_checks -path_count 10 -to $ends -digits 1
+  }
+}
