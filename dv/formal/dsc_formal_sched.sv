@@ -46,12 +46,33 @@ module dsc_formal_sched
   m_bank_constant :
   assume property (@(posedge clk) start_q || bank == $past(bank));
 
+  // Dispatch reads a tag on a port bus busy in the table, so such a source has no poison
+  for (genvar lane = 0; lane < BundleWidth; lane++) begin : g_lane
+    for (genvar s = 0; s < NumSrcs; s++) begin : g_src
+      logic on_port_bus;
+
+      always_comb begin
+        on_port_bus = 1'b0;
+        for (int b = 0; b < NumIssuePorts; b++) begin
+          on_port_bus = on_port_bus
+              || (wake_valid[b] && wake_tag[b] == write_entry[lane].payload.src_tag[s].tag);
+        end
+      end
+
+      m_bus_read_clean :
+      assume property (@(posedge clk)
+          !(write_valid[lane] && write_open[lane][s] && on_port_bus)
+          || write_entry[lane].src_poison[s] == '0);
+    end
+  end
+
   // ===========================================================================
   // Bank and its port reservations
   // ===========================================================================
 
   logic       [    BankPorts-1:0]                    issue_valid;
   logic       [    BankPorts-1:0]                    issue_wake;
+  logic       [    BankPorts-1:0]                    issue_cancel;
   issue_t     [    BankPorts-1:0]                    issue;
   lat_class_e [    BankPorts-1:0]                    issue_class;
   logic       [    BankPorts-1:0][NumLatClasses-1:0] class_busy;
@@ -73,6 +94,15 @@ module dsc_formal_sched
     end
   end
 
+  // The port buses' match with the cancel of the next cycle, as the ports form it
+  logic [NumIssuePorts-1:0] wake_cancel;
+
+  always_comb begin
+    for (int b = 0; b < NumIssuePorts; b++) begin
+      wake_cancel[b] = |(wake_poison[b] & cancel_next);
+    end
+  end
+
   dsc_sched_bank u_bank (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -84,7 +114,7 @@ module dsc_formal_sched
       .write_open   (write_open),
       .wake_valid   (wake_valid),
       .wake_tag     (wake_tag),
-      .wake_poison  (wake_poison),
+      .wake_cancel  (wake_cancel),
       .wake_poison_q(wake_poison_q),
       .clear_next   (clear_next),
       .cancel_next  (cancel_next),
@@ -100,6 +130,7 @@ module dsc_formal_sched
       .class_busy   (class_busy),
       .issue_valid  (issue_valid),
       .issue_wake   (issue_wake),
+      .issue_cancel (issue_cancel),
       .issue        (issue),
       .issue_class  (issue_class),
       .clock_enable (),
@@ -113,6 +144,7 @@ module dsc_formal_sched
         .rst_n        (rst_n),
         .select_valid (issue_valid[port]),
         .select_wake  (issue_wake[port]),
+        .select_cancel(issue_cancel[port]),
         .select_class (issue_class[port]),
         .select_thread(issue[port].thread),
         .select_age   (issue[port].age),
@@ -120,13 +152,16 @@ module dsc_formal_sched
         .select_poison(issue[port].poison),
         .clear        (clear_q),
         .cancel       (cancel_q),
+        .cancel_next  (cancel_next),
         .flush_valid  (flush_valid),
         .flush_all    (flush_all),
         .flush_age    (flush_age),
         .class_busy   (class_busy[port]),
         .bus_valid    (),
+        .bus_wake     (),
         .bus_tag      (),
-        .bus_poison   ()
+        .bus_poison   (),
+        .bus_cancel   ()
     );
   end
 

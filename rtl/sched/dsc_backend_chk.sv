@@ -61,8 +61,9 @@ module dsc_backend_chk
   // Dispatch meeting a broadcast
   // ===========================================================================
 
-  // The bank takes a port bus over the table read for a source that the bus wakes, which
-  // loses nothing only while a tag on a port bus is busy in the table
+  // The bank takes a port bus over the table read for a source that the bus wakes, and sets
+  // the source's poison register from the table read without the bus compare. Both lose
+  // nothing only while a tag on a port bus is busy in the table.
   for (genvar lane = 0; lane < BundleWidth; lane++) begin : g_lane
     for (genvar s = 0; s < NumSrcs; s++) begin : g_src
       logic on_port_bus;

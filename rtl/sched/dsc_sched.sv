@@ -54,10 +54,13 @@ module dsc_sched
   logic       [     NumBanks-1:0]                              bank_enable;
 
   logic       [ NumWakeBuses-1:0]                              bus_valid;
+  logic       [ NumWakeBuses-1:0]                              bus_wake;
   ptag_t      [ NumWakeBuses-1:0]                              bus_tag;
   poison_t    [ NumWakeBuses-1:0]                              bus_poison;
   poison_t    [NumIssuePorts-1:0]                              bus_poison_q;
   logic       [NumIssuePorts-1:0]                              iss_wake;
+  logic       [NumIssuePorts-1:0]                              iss_cancel;
+  logic       [NumIssuePorts-1:0]                              bus_cancel;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
     localparam int Ports = bank_ports(bank);
@@ -70,6 +73,7 @@ module dsc_sched
     // verilator lint_off UNUSEDSIGNAL
     logic       [            2:0]                    issue_valid;
     logic       [            2:0]                    issue_wake;
+    logic       [            2:0]                    issue_cancel;
     issue_t     [            2:0]                    issue;
     lat_class_e [            2:0]                    issue_class;
     // verilator lint_on UNUSEDSIGNAL
@@ -110,9 +114,9 @@ module dsc_sched
         .write_valid  (write_valid),
         .write_entry  (sched_if.entry),
         .write_open   (sched_if.src_open),
-        .wake_valid   (bus_valid),
+        .wake_valid   (bus_wake),
         .wake_tag     (bus_tag),
-        .wake_poison  (bus_poison[NumIssuePorts-1:0]),
+        .wake_cancel  (bus_cancel),
         .wake_poison_q(bus_poison_q),
         .clear_next   (poison_if.clear_next),
         .cancel_next  (poison_if.cancel_next),
@@ -128,6 +132,7 @@ module dsc_sched
         .class_busy   (busy),
         .issue_valid  (issue_valid),
         .issue_wake   (issue_wake),
+        .issue_cancel (issue_cancel),
         .issue        (issue),
         .issue_class  (issue_class),
         .clock_enable (bank_enable[bank]),
@@ -138,6 +143,7 @@ module dsc_sched
     for (genvar port = 0; port < Ports; port++) begin : g_port
       assign iss_valid[bank_port(bank, port)]  = issue_valid[port];
       assign iss_wake[bank_port(bank, port)]   = issue_wake[port];
+      assign iss_cancel[bank_port(bank, port)] = issue_cancel[port];
       assign iss[bank_port(bank, port)]        = issue[port];
       assign port_class[bank_port(bank, port)] = issue_class[port];
     end
@@ -153,26 +159,32 @@ module dsc_sched
         .rst_n(rst_n),
         .select_valid(iss_valid[port]),
         .select_wake(iss_wake[port]),
+        .select_cancel(iss_cancel[port]),
         .select_class(port_class[port]),
         .select_thread(iss[port].thread),
         .select_age(iss[port].age),
         .select_dst(iss[port].dst_tag),
         .select_poison(bus_poison_of(
-            iss[port].poison, iss[port].load_bit_valid, iss[port].load_bit
+            iss[port].poison, port >= PortLd0 && port < PortLd0 + NumLoadPorts, iss[port].load_bit
         )),
         .clear(poison_if.clear),
         .cancel(poison_if.cancel),
+        .cancel_next(poison_if.cancel_next),
         .flush_valid(flush_if.valid),
         .flush_all(flush_if.all),
         .flush_age(flush_if.age),
         .class_busy(class_busy[port]),
         .bus_valid(bus_valid[port]),
+        .bus_wake(bus_wake[port]),
         .bus_tag(bus_tag[port]),
-        .bus_poison(bus_poison[port])
+        .bus_poison(bus_poison[port]),
+        .bus_cancel(bus_cancel[port])
     );
   end
 
-  // A load broadcasts its own bit on top of its sources' poison
+  // A load broadcasts its own bit on top of its sources' poison. The bit is added for every
+  // uop of a load port, without the squash of the issue valid, because the port keeps the
+  // poison only for a valid select and a load never drives the bus in its select cycle.
   function automatic poison_t bus_poison_of(poison_t poison, logic load, poison_id_t load_bit);
     poison_t own;
     own = '0;
@@ -182,7 +194,8 @@ module dsc_sched
     return poison | own;
   endfunction
 
-  // Late lanes, dropped in the cycle their uop is squashed
+  // Late lanes, dropped in the cycle their uop is squashed. The banks take them without the
+  // squash, as they take the port buses.
   for (genvar lane = 0; lane < NumLateLanes; lane++) begin : g_late
     logic squashed;
 
@@ -192,6 +205,7 @@ module dsc_sched
     ));
 
     assign bus_valid[NumIssuePorts+lane] = rst_n && late_valid[lane] && !squashed;
+    assign bus_wake[NumIssuePorts+lane] = rst_n && late_valid[lane];
     assign bus_tag[NumIssuePorts+lane] = late[lane].tag;
     assign bus_poison[NumIssuePorts+lane] = '0;
   end

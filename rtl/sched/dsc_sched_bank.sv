@@ -21,10 +21,11 @@ module dsc_sched_bank
     input sched_write_t [BundleWidth-1:0]                                  write_entry,
     input logic         [BundleWidth-1:0][NumSrcs-1:0]                    write_open,
 
-    // Wake buses, and the port buses' poison of this and the previous cycle
+    // Wake buses, the port buses' match with the cancel of the next cycle, and their poison of
+    // the previous cycle
     input logic    [ NumWakeBuses-1:0] wake_valid,
     input ptag_t   [ NumWakeBuses-1:0] wake_tag,
-    input poison_t [NumIssuePorts-1:0] wake_poison,
+    input logic    [NumIssuePorts-1:0] wake_cancel,
     input poison_t [NumIssuePorts-1:0] wake_poison_q,
 
     // Poison masks and demotion of the next cycle, and load bits
@@ -50,6 +51,7 @@ module dsc_sched_bank
     // Selected uops
     output logic       [BankPorts-1:0] issue_valid,
     output logic       [BankPorts-1:0] issue_wake,
+    output logic       [BankPorts-1:0] issue_cancel,
     output issue_t     [BankPorts-1:0] issue,
     output lat_class_e [BankPorts-1:0] issue_class,
 
@@ -286,7 +288,7 @@ module dsc_sched_bank
       .entry_open   (entry_open),
       .wake_valid   (wake_valid),
       .wake_tag     (wake_tag),
-      .wake_poison  (wake_poison),
+      .wake_cancel  (wake_cancel),
       .wake_poison_q(wake_poison_q),
       .clear        (clear),
       .cancel_next  (cancel_next),
@@ -318,6 +320,7 @@ module dsc_sched_bank
       .payload_q   (payload_q),
       .poison_union(poison_union),
       .clear       (clear),
+      .cancel_next (cancel_next),
       .class_busy  (class_busy),
       .bit_ready   (bit_ready),
       .bit_id      (bit_id),
@@ -326,6 +329,7 @@ module dsc_sched_bank
       .selected    (selected),
       .issue_valid (issue_valid),
       .issue_wake  (issue_wake),
+      .issue_cancel(issue_cancel),
       .issue       (issue),
       .issue_class (issue_class)
   );

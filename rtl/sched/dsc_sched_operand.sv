@@ -20,11 +20,11 @@ module dsc_sched_operand
     input sched_write_t [Entries-1:0]              entry_write,
     input logic         [Entries-1:0][NumSrcs-1:0] entry_open,
 
-    // Wake buses, the port buses' poison of this and the previous cycle, this cycle's clear
-    // and the cancel of the next cycle
+    // Wake buses, the port buses' match with the cancel of the next cycle, their poison of the
+    // previous cycle, this cycle's clear and the cancel of the next cycle
     input logic    [ NumWakeBuses-1:0] wake_valid,
     input ptag_t   [ NumWakeBuses-1:0] wake_tag,
-    input poison_t [NumIssuePorts-1:0] wake_poison,
+    input logic    [NumIssuePorts-1:0] wake_cancel,
     input poison_t [NumIssuePorts-1:0] wake_poison_q,
     input poison_t                     clear,
     input poison_t                     cancel_next,
@@ -72,6 +72,7 @@ module dsc_sched_operand
   logic  [Entries-1:0][NumSrcs-1:0][NumIssuePorts-1:0] port_hit;
   logic  [Entries-1:0][NumSrcs-1:0]                    write_hit;
   logic  [Entries-1:0][NumSrcs-1:0][NumIssuePorts-1:0] write_port_hit;
+  logic  [Entries-1:0][NumSrcs-1:0]                    write_late_hit;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
@@ -82,6 +83,7 @@ module dsc_sched_operand
         port_hit[e][s] = '0;
         write_hit[e][s] = 1'b0;
         write_port_hit[e][s] = '0;
+        write_late_hit[e][s] = 1'b0;
         for (int b = 0; b < NumWakeBuses; b++) begin
           if (wake_valid[b] && wake_tag[b] == compare_tag[e][s]) begin
             operand_hit[e][s] = compare_enable[e][s];
@@ -89,6 +91,8 @@ module dsc_sched_operand
             if (b < NumIssuePorts) begin
               port_hit[e][s][b]       = compare_enable[e][s];
               write_port_hit[e][s][b] = entry_open[e][s];
+            end else begin
+              write_late_hit[e][s] = entry_open[e][s];
             end
           end
         end
@@ -104,28 +108,31 @@ module dsc_sched_operand
   // then: its own, the bus poison it caught, the poison of a bus that wakes it now, and for a
   // written source the poison of the bus that wakes it or else the table poison. A matched
   // operand is written not ready, so the cancel never reaches request or grant in its own
-  // cycle.
-  logic [NumIssuePorts-1:0]              bus_cancel;
+  // cycle. The match of a bus of this cycle comes with the bus.
+  //
+  // A source that a port bus wakes in its dispatch cycle has read its tag busy in the table,
+  // with no poison (asserted in the backend checker), so the table poison and the bus match
+  // are ORed, and the poison register of a written source is set from the table without the
+  // port buses' compare.
   logic [NumIssuePorts-1:0]              bus_cancel_q;
   logic [      Entries-1:0][NumSrcs-1:0] held_cancel;
-  logic [      Entries-1:0][NumSrcs-1:0] wake_cancel;
+  logic [      Entries-1:0][NumSrcs-1:0] port_cancel;
   logic [      Entries-1:0][NumSrcs-1:0] write_cancel;
   logic [      Entries-1:0]              cancel_hit_d;
 
   always_comb begin
     for (int b = 0; b < NumIssuePorts; b++) begin
-      bus_cancel[b]   = |(wake_poison[b] & cancel_next);
       bus_cancel_q[b] = |(wake_poison_q[b] & cancel_next);
     end
     for (int e = 0; e < Entries; e++) begin
       cancel_hit_d[e] = 1'b0;
       for (int s = 0; s < NumSrcs; s++) begin
         held_cancel[e][s] = |(poison_q[e][s] & cancel_next) || |(catch_q[e][s] & bus_cancel_q);
-        wake_cancel[e][s] = |(port_hit[e][s] & bus_cancel);
-        write_cancel[e][s] = write_hit[e][s] ? |(write_port_hit[e][s] & bus_cancel)
-            : |(entry_write[e].src_poison[s] & cancel_next);
+        port_cancel[e][s] = |(port_hit[e][s] & wake_cancel);
+        write_cancel[e][s] = |(write_port_hit[e][s] & wake_cancel)
+            || (!write_late_hit[e][s] && |(entry_write[e].src_poison[s] & cancel_next));
         cancel_hit_d[e] = cancel_hit_d[e] || (written[e] ? write_cancel[e][s]
-            : held_cancel[e][s] || wake_cancel[e][s]);
+            : held_cancel[e][s] || port_cancel[e][s]);
       end
     end
   end
@@ -135,25 +142,26 @@ module dsc_sched_operand
   // ===========================================================================
 
   // The poison register never waits on a comparator. A waiting operand holds no poison,
-  // so a wakeup leaves it at zero. A written source that a bus wakes is ready with no poison
-  // of its own and catches the bus poison, as a waiting one does, whatever the table held.
+  // so a wakeup leaves it at zero. A written source that a bus wakes is ready and catches
+  // the bus poison, as a waiting one does. A late wakeup leaves it no poison of its own, and
+  // a port bus finds the table poison at zero already.
   always_ff @(posedge clk) begin
     for (int e = 0; e < Entries; e++) begin
       cancel_hit[e] <= cancel_hit_d[e];
       for (int s = 0; s < NumSrcs; s++) begin
         if (written[e]) begin
           ready_q[e][s]  <= (write_hit[e][s] || entry_write[e].src_ready[s]) && !write_cancel[e][s];
-          poison_q[e][s] <= (write_hit[e][s] || write_cancel[e][s]) ? '0
-              : entry_write[e].src_poison[s];
+          poison_q[e][s] <= (write_late_hit[e][s]
+              || |(entry_write[e].src_poison[s] & cancel_next)) ? '0 : entry_write[e].src_poison[s];
           catch_q[e][s]  <= write_cancel[e][s] ? '0 : write_port_hit[e][s];
         end else if (held_cancel[e][s]) begin
           ready_q[e][s]  <= 1'b0;
           poison_q[e][s] <= '0;
           catch_q[e][s]  <= '0;
         end else begin
-          ready_q[e][s]  <= ready_q[e][s] || (operand_hit[e][s] && !wake_cancel[e][s]);
+          ready_q[e][s]  <= ready_q[e][s] || (operand_hit[e][s] && !port_cancel[e][s]);
           poison_q[e][s] <= (poison_q[e][s] | caught[e][s]) & ~clear;
-          catch_q[e][s]  <= wake_cancel[e][s] ? '0 : port_hit[e][s];
+          catch_q[e][s]  <= port_cancel[e][s] ? '0 : port_hit[e][s];
         end
       end
     end

@@ -11,15 +11,17 @@ module dsc_sched_port
     // Uop selected on this port this cycle
     input logic       select_valid,
     input logic       select_wake,
+    input logic       select_cancel,
     input lat_class_e select_class,
     input thread_t    select_thread,
     input age_t       select_age,
     input ptag_ref_t  select_dst,
     input poison_t    select_poison,
 
-    // Poison and flush acting this cycle
+    // Poison and flush acting this cycle, and the cancel of the next cycle
     input poison_t                  clear,
     input poison_t                  cancel,
+    input poison_t                  cancel_next,
     input logic    [NumThreads-1:0] flush_valid,
     input logic    [NumThreads-1:0] flush_all,
     input age_t    [NumThreads-1:0] flush_age,
@@ -29,8 +31,10 @@ module dsc_sched_port
 
     // Broadcast bus of this port
     output logic    bus_valid,
+    output logic    bus_wake,
     output ptag_t   bus_tag,
-    output poison_t bus_poison
+    output poison_t bus_poison,
+    output logic    bus_cancel
 );
 
   // ===========================================================================
@@ -154,20 +158,27 @@ module dsc_sched_port
 
   // A pending broadcast due now holds the port's bus cycle, so no single-cycle uop is
   // selected with it. The tag and poison are therefore chosen by the pending slot's flop,
-  // and the select's late valid (select_wake) gates the bus alone.
+  // and the select's late valid (select_wake) gates the bus alone. The banks' comparators
+  // take the bus without the squash of its cycle (bus_wake), which keeps the flush off the
+  // wakeup. Every reader of a squashed uop's tag is squashed in the same cycle, so only the
+  // bus that leaves the scheduler is killed.
   logic pend_live;
 
-  assign pend_live = pend_q[0].valid && !(|(pend_q[0].poison & cancel)) && !pend_squashed[0];
+  assign pend_live = pend_q[0].valid && !(|(pend_q[0].poison & cancel));
 
   always_comb begin
     if (pend_q[0].valid) begin
-      bus_valid  = rst_n && pend_live;
+      bus_valid  = rst_n && pend_live && !pend_squashed[0];
+      bus_wake   = rst_n && pend_live;
       bus_tag    = pend_q[0].tag;
       bus_poison = pend_q[0].poison & ~clear;
+      bus_cancel = |(pend_q[0].poison & ~clear & cancel_next);
     end else begin
       bus_valid  = select_wake;
+      bus_wake   = select_wake;
       bus_tag    = select_dst.tag;
       bus_poison = select_poison;
+      bus_cancel = select_cancel;
     end
   end
 

@@ -22,6 +22,7 @@ module dsc_sched_select
     input sched_entry_t [Entries-1:0]              payload_q,
     input poison_t      [Entries-1:0]              poison_union,
     input poison_t                                 clear,
+    input poison_t                                 cancel_next,
 
     // Port reservations and load bits
     input logic       [   BankPorts-1:0][NumLatClasses-1:0] class_busy,
@@ -35,6 +36,7 @@ module dsc_sched_select
     // Selected uops
     output logic       [BankPorts-1:0] issue_valid,
     output logic       [BankPorts-1:0] issue_wake,
+    output logic       [BankPorts-1:0] issue_cancel,
     output issue_t     [BankPorts-1:0] issue,
     output lat_class_e [BankPorts-1:0] issue_class
 );
@@ -162,6 +164,20 @@ module dsc_sched_select
     issue_wake[0] = |(first[0] & wakes_now);
     issue_wake[1] = collide ? |(second_b & wakes_now) : |(first[1] & wakes_now);
     issue_wake[2] = |(first[2] & wakes_now);
+  end
+
+  // Each entry's poison is matched against the cancel of the next cycle before the grant, so
+  // that the buses carry a cancel bit one AND-OR behind the grant and the wakeup never waits
+  // on a match of the picked poison
+  logic [Entries-1:0] cancel_next_hit;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      cancel_next_hit[e] = |(poison_union[e] & ~clear & cancel_next);
+    end
+    issue_cancel[0] = |(first[0] & cancel_next_hit);
+    issue_cancel[1] = collide ? |(second_b & cancel_next_hit) : |(first[1] & cancel_next_hit);
+    issue_cancel[2] = |(first[2] & cancel_next_hit);
   end
 
   // Grants are one-hot, so the payload is an AND-OR of the entries
