@@ -28,6 +28,53 @@ module dsc_disp_ready
 );
 
   // ===========================================================================
+  // Buses of the previous cycle
+  // ===========================================================================
+
+  // The table takes each broadcast a cycle late, from these flops, and is read through them
+  // until then, so the bus tag from select meets no decode of the table's tags. A bus wins
+  // over a cancel of its cycle, loses to the busy marking of its cycle, and the last bus of
+  // a tag wins, so at most one bus of a cycle is live for each tag.
+  logic    [NumWakeBuses-1:0] bus_valid_q;
+  ptag_t   [NumWakeBuses-1:0] bus_tag_q;
+  poison_t [NumWakeBuses-1:0] bus_poison_q;
+  logic    [ BundleWidth-1:0] busy_valid_q;
+  ptag_t   [ BundleWidth-1:0] busy_tag_q;
+  logic    [NumWakeBuses-1:0] bus_live;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bus_valid_q  <= '0;
+      busy_valid_q <= '0;
+    end else begin
+      bus_valid_q  <= wake_valid;
+      busy_valid_q <= busy_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bus_tag_q    <= wake_tag;
+    bus_poison_q <= wake_poison;
+    busy_tag_q   <= busy_tag;
+  end
+
+  always_comb begin
+    for (int b = 0; b < NumWakeBuses; b++) begin
+      bus_live[b] = bus_valid_q[b];
+      for (int lane = 0; lane < BundleWidth; lane++) begin
+        if (busy_valid_q[lane] && busy_tag_q[lane] == bus_tag_q[b]) begin
+          bus_live[b] = 1'b0;
+        end
+      end
+      for (int later = b + 1; later < NumWakeBuses; later++) begin
+        if (bus_valid_q[later] && bus_tag_q[later] == bus_tag_q[b]) begin
+          bus_live[b] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Table
   // ===========================================================================
 
@@ -36,40 +83,42 @@ module dsc_disp_ready
   logic    [NumTags-1:0] ready_d;
   poison_t [NumTags-1:0] poison_d;
 
-  // Tags written this cycle, by destination lane and by bus
-  logic    [NumTags-1:0] busy_hit;
-  logic    [NumTags-1:0] wake_hit;
-  poison_t [NumTags-1:0] wake_hit_poison;
+  // Each tag as the previous cycle left it, with its live bus merged
+  logic    [NumTags-1:0] ready_now;
+  poison_t [NumTags-1:0] poison_now;
 
   always_comb begin
-    busy_hit        = '0;
-    wake_hit        = '0;
-    wake_hit_poison = '0;
+    for (int tag = 0; tag < NumTags; tag++) begin
+      logic    caught;
+      poison_t caught_poison;
+      caught        = 1'b0;
+      caught_poison = '0;
+      for (int b = 0; b < NumWakeBuses; b++) begin
+        if (bus_live[b] && tag_index(bus_tag_q[b]) == 9'(tag)) begin
+          caught        = 1'b1;
+          caught_poison = caught_poison | bus_poison_q[b];
+        end
+      end
+      ready_now[tag]  = caught || ready_q[tag];
+      poison_now[tag] = caught ? caught_poison : poison_q[tag];
+    end
+  end
+
+  // Busy marking wins, and a cancel re-busies its tags. A bus of this cycle is written in
+  // the next one, over whatever is written now.
+  logic [NumTags-1:0] busy_hit;
+
+  always_comb begin
+    busy_hit = '0;
     for (int lane = 0; lane < BundleWidth; lane++) begin
       if (busy_valid[lane]) begin
         busy_hit[tag_index(busy_tag[lane])] = 1'b1;
       end
     end
-    for (int b = 0; b < NumWakeBuses; b++) begin
-      if (wake_valid[b]) begin
-        wake_hit[tag_index(wake_tag[b])]        = 1'b1;
-        wake_hit_poison[tag_index(wake_tag[b])] = wake_poison[b];
-      end
-    end
-  end
-
-  // A new destination wins over a broadcast, and a cancel re-busies its tags
-  always_comb begin
     for (int tag = 0; tag < NumTags; tag++) begin
-      ready_d[tag]  = ready_q[tag];
-      poison_d[tag] = poison_q[tag] & ~clear;
-      if (busy_hit[tag]) begin
-        ready_d[tag]  = 1'b0;
-        poison_d[tag] = '0;
-      end else if (wake_hit[tag]) begin
-        ready_d[tag]  = 1'b1;
-        poison_d[tag] = wake_hit_poison[tag];
-      end else if (|(poison_q[tag] & cancel)) begin
+      ready_d[tag]  = ready_now[tag];
+      poison_d[tag] = poison_now[tag] & ~clear;
+      if (busy_hit[tag] || |(poison_now[tag] & cancel)) begin
         ready_d[tag]  = 1'b0;
         poison_d[tag] = '0;
       end
@@ -91,15 +140,19 @@ module dsc_disp_ready
   // Reads
   // ===========================================================================
 
-  // Older lanes of the bundle first, then the table. The lanes are compared without the
-  // bundle's fire, which matters only to the writes. A source on a bus of this cycle is
-  // matched in the bank, against the entry it is written to, so the select's bus tag never
-  // reaches this table read.
+  // Older lanes of the bundle first, then the buses of the previous cycle, then the table.
+  // The lanes are compared without the bundle's fire, which matters only to the writes. A
+  // source on a bus of this cycle is matched in the bank, against the entry it is written
+  // to, so the select's bus tag never reaches this table read.
   always_comb begin
     for (int lane = 0; lane < BundleWidth; lane++) begin
       for (int s = 0; s < NumSrcs; s++) begin
         logic [8:0] index;
         logic       producer_in_bundle;
+        logic       on_bus;
+        poison_t    bus_poison;
+        logic       ready_read;
+        poison_t    poison_read;
         index = tag_index(read_tag[lane][s].tag);
         producer_in_bundle = 1'b0;
         for (int older = 0; older < lane; older++) begin
@@ -107,13 +160,23 @@ module dsc_disp_ready
             producer_in_bundle = 1'b1;
           end
         end
+        on_bus     = 1'b0;
+        bus_poison = '0;
+        for (int b = 0; b < NumWakeBuses; b++) begin
+          if (bus_live[b] && bus_tag_q[b] == read_tag[lane][s].tag) begin
+            on_bus     = 1'b1;
+            bus_poison = bus_poison | bus_poison_q[b];
+          end
+        end
+        ready_read  = on_bus || ready_q[index];
+        poison_read = on_bus ? bus_poison : poison_q[index];
         read_open[lane][s] = read_tag[lane][s].valid && !producer_in_bundle;
         if (!read_tag[lane][s].valid || producer_in_bundle) begin
           read_ready[lane][s]  = !read_tag[lane][s].valid;
           read_poison[lane][s] = '0;
-        end else if (ready_q[index] && !(|(poison_q[index] & cancel))) begin
+        end else if (ready_read && !(|(poison_read & cancel))) begin
           read_ready[lane][s]  = 1'b1;
-          read_poison[lane][s] = poison_q[index] & ~clear;
+          read_poison[lane][s] = poison_read & ~clear;
         end else begin
           read_ready[lane][s]  = 1'b0;
           read_poison[lane][s] = '0;
