@@ -892,7 +892,10 @@ drives its port's bus in that cycle, which keeps the flush out of the wakeup.
 Every reader of its tag is squashed in the same cycle, and the tag is marked
 busy again when it is next allocated, so the broadcast has no effect. Every
 broadcast that a squashed uop reserved in an earlier cycle is killed, the one
-due in the flush cycle included, whichever cycle the flush arrives in.
+due in the flush cycle included, whichever cycle the flush arrives in. For the
+same reason the banks' comparators take the broadcast due in the flush cycle
+and the late wakeups of that cycle without the squash, and only the buses that
+leave the scheduler are killed.
 
 An operand comparator is enabled in a cycle in which its entry is valid, its
 operand waits, and a bus of the operand's register class is driven. The
@@ -981,7 +984,9 @@ Within one cycle the ready table applies the cancel first, then the clear, then
 the cycle's broadcasts with their poison, then the late wakeups with zero
 poison, and last the busy marking of the dispatched destinations. A broadcast
 therefore wins over a cancel of the same tag, and busy marking wins over a
-broadcast.
+broadcast. The table stores the broadcasts and late wakeups of a cycle in the
+next cycle, from registers of the buses, and a read in that cycle takes such a
+tag from the registers, so every read sees the order above.
 
 A missed load completes later from the LSQ, which wakes its destination through
 the late-wakeup port. A conflicted load stays in its entry and reissues. The LSQ
