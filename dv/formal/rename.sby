@@ -13,6 +13,7 @@ partition: mode bmc
 partition: depth 11
 walk: mode cover
 walk: depth 11
+walk: vcd off
 
 [engines]
 isolation: smtbmc yices
