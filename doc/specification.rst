@@ -839,19 +839,26 @@ ALU uops that leave bank 1 at most one entry ahead of bank 0, within each
 bank's room for the thread (section 5.2). This comparison counts the total
 occupancy of each bank, with the entries of both threads.
 
-The steering is made in the bundle's R3 cycle, from the registered occupancy
-of the banks with the lanes of the bundle in D counted as held. In the same
-cycle each bank places the lanes steered to it, in lane order, on its free
-entries in index order. An entry counts as free when it is neither valid nor
-given to the bundle in D, and it stays given until D writes it or drops the
-bundle. D then only writes the entries given to it. A bundle dropped in D, by
-a flush or by the rename hold, keeps its entries out of the next bundle's
-placement for that one cycle, as thread select counts it (section 5.2). One integer divide is selected a
-cycle, on I1 only, and one FP divide or square root, on FP1 only, because the
-execution cluster has one divider of each kind. CSR and ``FuSys`` uops issue on
-I3 with the ALU timing. An AMO, LR or SC issues on ST as a serializing uop. The
-issue ports are numbered from I0 = 0 to FP1 = 8 in the order I0, I1, I2, I3,
-LD0, LD1, ST, FP0, FP1.
+The steering is made in the bundle's R3 cycle from terms registered in the
+cycle before. They count the occupancy of each bank in that cycle, with the
+lanes of the bundle in D in that cycle and of the bundle in D in the R3 cycle
+as held, so an entry that leaves in the cycle before R3 is counted one cycle
+late. This count is never below the occupancy of the R3 cycle, and the bundles
+that it adds are among those that thread select counted for the bundle
+(section 5.2), so each bank's room for the thread still covers the bundle's
+lanes that must go to that bank, and the two rooms together cover all of its
+lanes of banks 0 and 1. In the same cycle each bank places the lanes steered
+to it, in lane order, on its free entries in index order. An entry counts as
+free when it is neither valid nor given to the bundle in D, and it stays given
+until D writes it or drops the bundle. D then only writes the entries given to
+it. A bundle dropped in D, by a flush or by the rename hold, keeps its entries
+out of the next bundle's placement for that one cycle, as thread select counts
+it (section 5.2). One integer divide is selected a cycle, on I1 only, and one
+FP divide or square root, on FP1 only, because the execution cluster has one
+divider of each kind. CSR and ``FuSys`` uops issue on I3 with the ALU timing.
+An AMO, LR or SC issues on ST as a serializing uop. The issue ports are
+numbered from I0 = 0 to FP1 = 8 in the order I0, I1, I2, I3, LD0, LD1, ST,
+FP0, FP1.
 
 7.3 Wakeup, Select and Result Reservation
 =========================================

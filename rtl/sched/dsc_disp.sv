@@ -208,19 +208,12 @@ module dsc_disp
   // Bank steering
   // ===========================================================================
 
-  // The bundle in R3 is steered from registered occupancy, with the bundle in D counted as
-  // held, so that D only writes. The lanes of the bundle in D in banks 0 and 1 are kept
-  // for that count.
-  logic    [            1:0][               2:0] held_lanes_q;
-  thread_t                                         held_thread_q;
-  logic    [  BundleWidth-1:0][               1:0] lane_bank_q;
+  // The bundle in R3 is steered from terms registered a cycle ahead, so that it only picks
+  // its split. They count the occupancy of the cycle before R3 with the lanes of the bundles
+  // in D in that cycle and in R3's cycle as held, which is never less than the occupancy of
+  // R3's cycle, and thread select's count of the bundles in R1 to D still covers the bundle.
+  logic [NumBanks-1:0][NumThreads-1:0][BankIndexWidth-1:0] bank_room;
 
-  logic [         1:0][BankIndexWidth:0]                     bank_used;
-  logic [NumBanks-1:0][  NumThreads-1:0][BankIndexWidth-1:0] bank_room;
-  logic [         1:0][  NumThreads-1:0][BankIndexWidth-1:0] steer_count;
-  logic [         1:0][  NumThreads-1:0][BankIndexWidth-1:0] steer_room;
-
-  // A thread can take what the other thread leaves, less that thread's unused share
   function automatic logic [BankIndexWidth-1:0] room_of(logic [BankIndexWidth-1:0] own,
                                                         logic [BankIndexWidth-1:0] other);
     logic [BankIndexWidth-1:0] kept;
@@ -234,17 +227,6 @@ module dsc_disp
         bank_room[bank][t] = room_of(sched_if.count[bank][t], sched_if.count[bank][1-t]);
       end
     end
-    for (int bank = 0; bank < 2; bank++) begin
-      for (int t = 0; t < NumThreads; t++) begin
-        steer_count[bank][t] = sched_if.count[bank][t]
-            + ((held_thread_q == thread_t'(t)) ? BankIndexWidth'(held_lanes_q[bank]) : '0);
-      end
-      for (int t = 0; t < NumThreads; t++) begin
-        steer_room[bank][t] = room_of(steer_count[bank][t], steer_count[bank][1-t]);
-      end
-      bank_used[bank] = (BankIndexWidth + 1)'(steer_count[bank][0])
-          + (BankIndexWidth + 1)'(steer_count[bank][1]);
-    end
   end
 
   typedef enum logic [1:0] {
@@ -257,6 +239,7 @@ module dsc_disp
   logic   [BundleWidth-1:0]      lane_present;
   steer_e [BundleWidth-1:0]      steer;
   logic   [BundleWidth-1:0][1:0] lane_bank;
+  logic   [BundleWidth-1:0][1:0] lane_bank_q;
   logic   [            2:0]      alu_count;
   logic   [            2:0]      bank0_count;
   logic   [            2:0]      bank1_count;
@@ -284,78 +267,106 @@ module dsc_disp
     end
   end
 
-  // ALU uops to bank 0 so that both banks end as even as their room allows.
-  // The terms from the counters are clamped first, to the range where a bundle of five
-  // lanes can still change the result, so that only narrow sums wait on the bundle.
-  localparam int BalanceLimit = 3 * BundleWidth;
+  // ---------------------------------------------------------------------------
+  // Terms of the next cycle
+  // ---------------------------------------------------------------------------
 
-  logic signed [5:0] used_skew;
-  logic [NumThreads-1:0][2:0] room0;
-  logic [NumThreads-1:0][2:0] room1;
+  // The rooms and the skew of bank 1 over bank 0 are kept as thermometers, bit m set for a
+  // value of at least m. Lanes that the bundle in R3 adds to a bank shift a thermometer
+  // formed early, so the split only picks bits and no adder waits for it. Lanes of the own
+  // thread lower the room one for one, and lanes of the other thread lower it only below
+  // the bank's free entries, since the other thread keeps its unused share.
+  localparam int CountWidth = BankIndexWidth + 2;
+  localparam int RoomBits   = BundleWidth + 2;
+  localparam int ShiftBits  = RoomBits + BundleWidth;
+  localparam int Options    = BundleWidth + 1;
+  localparam int Deltas     = 2 * BundleWidth + 1;
+  localparam int SkewLow    = 2 - BundleWidth;
+  localparam int SkewBits   = 2 * BundleWidth - 1;
+  localparam int BaseLow    = SkewLow - BundleWidth;
+  localparam int BaseBits   = SkewBits + 2 * BundleWidth;
+
+  typedef logic [CountWidth-1:0] occupancy_t;
+  typedef logic [RoomBits-1:0] room_therm_t;
+  typedef logic [SkewBits-1:0] skew_therm_t;
+  typedef logic signed [CountWidth+1:0] amount_t;
+
+  function automatic logic [ShiftBits-1:0] shift_therm(amount_t value);
+    logic [ShiftBits-1:0] therm;
+    for (int m = 0; m < ShiftBits; m++) begin
+      therm[m] = value >= amount_t'(m);
+    end
+    return therm;
+  endfunction
+
+  thread_t                                                   held_thread_q;
+  occupancy_t  [         1:0]                                held_lanes_q;
+  room_therm_t [         1:0][NumThreads-1:0]                room_q;
+  skew_therm_t                                               skew_q;
+  logic        [         1:0][NumThreads-1:0][ShiftBits-1:0] room_base;
+  logic        [         1:0][ ShiftBits-1:0]                free_base;
+  logic        [BaseBits-1:0]                                skew_base;
 
   always_comb begin
-    logic signed [7:0] skew;
-    skew = $signed(8'(bank_used[1])) - $signed(8'(bank_used[0]));
-    if (skew > 8'(BalanceLimit)) begin
-      skew = 8'(BalanceLimit);
+    occupancy_t [1:0][NumThreads-1:0] occupied;
+    occupancy_t [1:0]                 total;
+    amount_t                          skew;
+    for (int bank = 0; bank < 2; bank++) begin
+      total[bank] = '0;
+      for (int t = 0; t < NumThreads; t++) begin
+        occupied[bank][t] = occupancy_t'(sched_if.count[bank][t])
+            + ((held_thread_q == thread_t'(t)) ? held_lanes_q[bank] : '0);
+        total[bank] = total[bank] + occupied[bank][t];
+      end
+      for (int t = 0; t < NumThreads; t++) begin
+        occupancy_t kept;
+        kept = (occupied[bank][1-t] > occupancy_t'(BankShare)) ? occupied[bank][1-t]
+            : occupancy_t'(BankShare);
+        room_base[bank][t] =
+            shift_therm(amount_t'(BankEntries) - amount_t'(occupied[bank][t]) - amount_t'(kept));
+      end
+      free_base[bank] = shift_therm(amount_t'(BankEntries) - amount_t'(total[bank]));
     end
-    if (skew < -8'(BalanceLimit)) begin
-      skew = -8'(BalanceLimit);
-    end
-    used_skew = 6'(skew);
-    for (int t = 0; t < NumThreads; t++) begin
-      room0[t] = (steer_room[0][t] > BankIndexWidth'(BundleWidth)) ? 3'(BundleWidth)
-          : 3'(steer_room[0][t]);
-      room1[t] = (steer_room[1][t] > BankIndexWidth'(BundleWidth)) ? 3'(BundleWidth)
-          : 3'(steer_room[1][t]);
+    skew = amount_t'(total[1]) - amount_t'(total[0]);
+    for (int i = 0; i < BaseBits; i++) begin
+      skew_base[i] = skew >= amount_t'(i + BaseLow);
     end
   end
 
-  // The split is worked out from the registered terms for each thread and every count of the
-  // bundle's ALU, bank 0 and bank 1 lanes, and the bundle in R3 only picks one. The bundle
-  // comes late in its cycle, and the arithmetic would not fit behind it.
-  function automatic logic signed [5:0] split_of(logic [2:0] alu, logic [2:0] fixed0,
-                                                 logic [2:0] fixed1, logic signed [5:0] skew,
-                                                 logic [2:0] free0, logic [2:0] free1);
-    logic signed [5:0] balance;
-    logic signed [5:0] low;
-    logic signed [5:0] high;
-    logic signed [5:0] split;
-    balance = (skew + $signed(6'(fixed1)) - $signed(6'(fixed0)) + $signed(6'(alu))) >>> 1;
-    high = $signed(6'(free0)) - $signed(6'(fixed0));
-    if (high > $signed(6'(alu))) begin
-      high = 6'(alu);
-    end
-    low = $signed(6'(alu)) - ($signed(6'(free1)) - $signed(6'(fixed1)));
-    if (low < 0) begin
-      low = '0;
-    end
-    split = balance;
-    if (split > high) begin
-      split = high;
-    end
-    if (split < low) begin
-      split = low;
-    end
-    return split;
-  endfunction
+  // ---------------------------------------------------------------------------
+  // Split
+  // ---------------------------------------------------------------------------
 
-  logic [NumThreads-1:0][BundleWidth:0][BundleWidth:0][BundleWidth:0][BundleWidth:0] split_table;
-  logic [BundleWidth:0]                                              alu_onehot;
-  logic [BundleWidth:0]                                              bank0_onehot;
-  logic [BundleWidth:0]                                              bank1_onehot;
-  logic [BundleWidth:0]                                              split_onehot;
-  logic signed [5:0]                                                 alu_to_bank0;
+  // Bank 0 takes the fewest ALU lanes that leave bank 1 at most one entry ahead, within each
+  // bank's room. That balance is half the skew once the fixed lanes and every ALU lane are
+  // in place, rounded down. The split is at least k where the room of bank 1 needs it, or
+  // where both the balance and the room of bank 0 allow it. Every skew compared lies within
+  // the thermometer, from 2 - BundleWidth to BundleWidth.
+  logic [NumThreads-1:0][Options-1:0][Options-1:0][Options-1:0][Options-1:0] split_table;
+  logic [   Options-1:0]                                                     alu_onehot;
+  logic [   Options-1:0]                                                     bank0_onehot;
+  logic [   Options-1:0]                                                     bank1_onehot;
+  logic [   Options-1:0]                                                     split_onehot;
+  logic [NumThreads-1:0][Options-1:0]                                        thread_split;
+  logic [    Deltas-1:0]                                                     lean_onehot;
+  logic [   Options-1:0]                                                     shared1_onehot;
+  logic [           2:0]                                                     alu_to_bank0;
 
   always_comb begin
     split_table = '0;
-    for (int alu = 0; alu <= BundleWidth; alu++) begin
-      for (int fixed0 = 0; fixed0 <= BundleWidth - alu; fixed0++) begin
-        for (int fixed1 = 0; fixed1 <= BundleWidth - alu - fixed0; fixed1++) begin
-          for (int t = 0; t < NumThreads; t++) begin
-            for (int k = 0; k <= BundleWidth; k++) begin
-              split_table[t][alu][fixed0][fixed1][k] = split_of(
-                  3'(alu), 3'(fixed0), 3'(fixed1), used_skew, room0[t], room1[t]) == 6'(k);
+    for (int t = 0; t < NumThreads; t++) begin
+      for (int alu = 0; alu <= BundleWidth; alu++) begin
+        for (int fixed0 = 0; fixed0 <= BundleWidth - alu; fixed0++) begin
+          for (int fixed1 = 0; fixed1 <= BundleWidth - alu - fixed0; fixed1++) begin
+            logic [Options:0] at_least;
+            at_least = '0;
+            at_least[0] = 1'b1;
+            for (int k = 1; k <= alu; k++) begin
+              at_least[k] = !room_q[1][t][alu+fixed1-k+1] || (room_q[0][t][k+fixed0]
+                  && skew_q[2*k-fixed1+fixed0-alu-SkewLow]);
+            end
+            for (int k = 0; k <= alu; k++) begin
+              split_table[t][alu][fixed0][fixed1][k] = at_least[k] && !at_least[k+1];
             end
           end
         end
@@ -366,35 +377,119 @@ module dsc_disp
       bank0_onehot[n] = bank0_count == 3'(n);
       bank1_onehot[n] = bank1_count == 3'(n);
     end
-    split_onehot = '0;
+    thread_split   = '0;
+    lean_onehot    = '0;
+    shared1_onehot = '0;
     for (int alu = 0; alu <= BundleWidth; alu++) begin
-      for (int fixed0 = 0; fixed0 <= BundleWidth; fixed0++) begin
-        for (int fixed1 = 0; fixed1 <= BundleWidth; fixed1++) begin
+      for (int fixed0 = 0; fixed0 <= BundleWidth - alu; fixed0++) begin
+        for (int fixed1 = 0; fixed1 <= BundleWidth - alu - fixed0; fixed1++) begin
           if (alu_onehot[alu] && bank0_onehot[fixed0] && bank1_onehot[fixed1]) begin
-            split_onehot = split_onehot | split_table[rename_if.next_thread][alu][fixed0][fixed1];
+            for (int t = 0; t < NumThreads; t++) begin
+              thread_split[t] = thread_split[t] | split_table[t][alu][fixed0][fixed1];
+            end
+            lean_onehot[fixed1-fixed0+alu+BundleWidth] = 1'b1;
+            shared1_onehot[fixed1+alu] = 1'b1;
           end
         end
       end
     end
+
+    // The thread picks last, so that it meets a few muxes only
+    split_onehot = thread_split[rename_if.next_thread];
     alu_to_bank0 = '0;
     for (int k = 0; k <= BundleWidth; k++) begin
       if (split_onehot[k]) begin
-        alu_to_bank0 = 6'(k);
+        alu_to_bank0 = 3'(k);
       end
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Registered terms
+  // ---------------------------------------------------------------------------
+
+  // Lanes that the split gives each bank, and the skew that bank 1 gains, all one-hot. A
+  // dropped bundle takes none.
+  logic [       1:0][Options-1:0] held_onehot;
+  logic [Deltas-1:0]              delta_onehot;
+
+  always_comb begin
+    held_onehot  = '0;
+    delta_onehot = '0;
+    for (int k = 0; k <= BundleWidth; k++) begin
+      for (int h = k; h <= BundleWidth; h++) begin
+        held_onehot[0][h] = held_onehot[0][h] | (split_onehot[k] && bank0_onehot[h-k]);
+      end
+      for (int h = 0; h + k <= BundleWidth; h++) begin
+        held_onehot[1][h] = held_onehot[1][h] | (split_onehot[k] && shared1_onehot[h+k]);
+      end
+      for (int d = 0; d + 2 * k < Deltas; d++) begin
+        delta_onehot[d] = delta_onehot[d] | (split_onehot[k] && lean_onehot[d+2*k]);
+      end
+    end
+    if (!rename_if.next_valid) begin
+      held_onehot  = {2{Options'(1)}};
+      delta_onehot = Deltas'(1) << BundleWidth;
+    end
+  end
+
+  room_therm_t [1:0][NumThreads-1:0] room_next;
+  skew_therm_t                       skew_next;
+
+  always_comb begin
+    room_next = '0;
+    skew_next = '0;
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int t = 0; t < NumThreads; t++) begin
+        for (int h = 0; h < Options; h++) begin
+          room_therm_t shifted;
+          if (rename_if.next_thread == thread_t'(t)) begin
+            shifted = room_base[bank][t][h+:RoomBits];
+          end else begin
+            shifted = room_base[bank][t][RoomBits-1:0] & free_base[bank][h+:RoomBits];
+          end
+          room_next[bank][t] = room_next[bank][t] | ({RoomBits{held_onehot[bank][h]}} & shifted);
+        end
+      end
+    end
+    for (int d = 0; d < Deltas; d++) begin
+      skew_next = skew_next | ({SkewBits{delta_onehot[d]}}
+          & skew_base[(2*BundleWidth-d)+:SkewBits]);
+    end
+  end
+
+  // Reset leaves both banks empty
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int bank = 0; bank < 2; bank++) begin
+        for (int t = 0; t < NumThreads; t++) begin
+          room_q[bank][t] <= room_therm_t'(shift_therm(amount_t'(BankEntries - BankShare)));
+        end
+      end
+      for (int j = 0; j < SkewBits; j++) begin
+        skew_q[j] <= (j + SkewLow <= 0) ? 1'b1 : 1'b0;
+      end
+    end else begin
+      room_q <= room_next;
+      skew_q <= skew_next;
+    end
+  end
+
+  // The fixed banks are decoded apart from the split, which only the ALU lanes wait for
+  logic [BundleWidth-1:0][1:0] fixed_bank;
 
   always_comb begin
     logic [2:0] alu_rank;
     alu_rank = '0;
     for (int lane = 0; lane < BundleWidth; lane++) begin
       case (rename_if.next_fu[lane])
-        FuLoad, FuStore, FuAmo: lane_bank[lane] = 2'd2;
-        FuFpu, FuFdiv:          lane_bank[lane] = 2'd3;
-        default:                lane_bank[lane] = (steer[lane] == SteerBank0) ? 2'd0 : 2'd1;
+        FuLoad, FuStore, FuAmo: fixed_bank[lane] = 2'd2;
+        FuFpu, FuFdiv:          fixed_bank[lane] = 2'd3;
+        default:                fixed_bank[lane] = (steer[lane] == SteerBank0) ? 2'd0 : 2'd1;
       endcase
+      lane_bank[lane] = fixed_bank[lane];
       if (steer[lane] == SteerAlu) begin
-        lane_bank[lane] = ($signed({3'b000, alu_rank}) < alu_to_bank0) ? 2'd0 : 2'd1;
+        lane_bank[lane] = (alu_rank < alu_to_bank0) ? 2'd0 : 2'd1;
         if (lane_present[lane]) begin
           alu_rank = alu_rank + 3'd1;
         end
@@ -416,7 +511,7 @@ module dsc_disp
       sched_if.next_alu[lane] = present && steer[lane] == SteerAlu;
       for (int bank = 0; bank < NumBanks; bank++) begin
         sched_if.next_fixed[bank][lane] = present && steer[lane] != SteerAlu
-            && lane_bank[lane] == 2'(bank);
+            && fixed_bank[lane] == 2'(bank);
       end
       fixed0_count = fixed0_count + 3'(present && steer[lane] == SteerBank0);
       fixed1_count = fixed1_count + 3'(present && steer[lane] == SteerBank1);
@@ -428,8 +523,10 @@ module dsc_disp
     if (!rst_n) begin
       held_lanes_q <= '0;
     end else begin
-      held_lanes_q[0] <= rename_if.next_valid ? fixed0_count + 3'(alu_to_bank0) : '0;
-      held_lanes_q[1] <= rename_if.next_valid ? fixed1_count + alu_count - 3'(alu_to_bank0) : '0;
+      held_lanes_q[0] <= rename_if.next_valid ? occupancy_t'(fixed0_count)
+          + occupancy_t'(alu_to_bank0) : '0;
+      held_lanes_q[1] <= rename_if.next_valid ? occupancy_t'(fixed1_count) + occupancy_t'(alu_count)
+          - occupancy_t'(alu_to_bank0) : '0;
     end
   end
 

@@ -27,6 +27,10 @@ module dsc_disp_chk
     input logic    [BundleWidth-1:0]                                      sched_valid,
     input logic    [BundleWidth-1:0][            1:0]                     sched_bank,
     input logic    [   NumBanks-1:0][ NumThreads-1:0][BankIndexWidth-1:0] bank_room,
+    input logic    [   NumBanks-1:0][ NumThreads-1:0][BankIndexWidth-1:0] bank_count,
+    input logic    [            1:0][BundleWidth-1:0]                     next_fixed,
+    input logic    [BundleWidth-1:0]                                      next_alu,
+    input logic    [  BundleWidth:0]                                      next_split,
     input logic    [            2:0]                                      loads_used,
     input logic    [            2:0]                                      stores_used,
     input logic    [ NumThreads-1:0][CreditWidth-1:0]                     load_credits_q,
@@ -90,6 +94,58 @@ module dsc_disp_chk
         fire |-> writes <= int'(bank_room[bank][thread]))
     else $error("bundle needs more entries of bank %0d than the thread may take", bank);
   end
+
+  // Steering in R3 takes the occupancy of the cycle before, with the lanes of the bundles in
+  // D in both cycles counted as held. Thread select must leave the bundle room there.
+  int unsigned held_lanes [2];
+  thread_t     held_thread;
+  int unsigned last_count [2][NumThreads];
+
+  always_ff @(posedge clk) begin
+    int unsigned split;
+    split = 0;
+    for (int k = 0; k <= BundleWidth; k++) begin
+      if (next_valid && next_split[k]) split = k;
+    end
+    if (!rst_n) begin
+      held_lanes <= '{0, 0};
+      last_count <= '{default: 0};
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        for (int t = 0; t < NumThreads; t++) begin
+          last_count[bank][t] <= int'(bank_count[bank][t])
+              + ((held_thread == thread_t'(t)) ? held_lanes[bank] : 0);
+        end
+      end
+      held_lanes[0] <= $countones(next_fixed[0]) + split;
+      held_lanes[1] <= $countones(next_fixed[1]) + $countones(next_alu) - split;
+    end
+    held_thread <= next_thread;
+  end
+
+  function automatic int steer_room(logic bank, thread_t t);
+    int own;
+    int other;
+    own   = last_count[bank][t] + ((held_thread == t) ? held_lanes[bank] : 0);
+    other = last_count[bank][1-t] + ((held_thread != t) ? held_lanes[bank] : 0);
+    return BankEntries - own - ((other > BankShare) ? other : BankShare);
+  endfunction
+
+  int fixed0;
+  int fixed1;
+  int alu_lanes;
+
+  assign fixed0    = $countones(next_fixed[0]);
+  assign fixed1    = $countones(next_fixed[1]);
+  assign alu_lanes = $countones(next_alu);
+
+  a_steer_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_valid |-> fixed0 <= steer_room(1'b0, next_thread)
+      && fixed1 <= steer_room(1'b1, next_thread)
+      && fixed0 + fixed1 + alu_lanes
+      <= steer_room(1'b0, next_thread) + steer_room(1'b1, next_thread))
+  else $error("bundle in R3 does not fit the steering rooms of banks 0 and 1");
 
   a_credits_fit :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -175,6 +231,10 @@ bind dsc_disp dsc_disp_chk u_chk (
     .sched_valid    (sched_if.valid),
     .sched_bank     (sched_if.bank),
     .bank_room      (bank_room),
+    .bank_count     (sched_if.count),
+    .next_fixed     (sched_if.next_fixed[1:0]),
+    .next_alu       (sched_if.next_alu),
+    .next_split     (sched_if.next_split),
     .loads_used     (loads_used),
     .stores_used    (stores_used),
     .load_credits_q (load_credits_q),

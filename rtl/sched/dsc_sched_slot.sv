@@ -78,17 +78,22 @@ module dsc_sched_slot
     end
   end
 
+  // The given entries have flops of their own, so that the free entries of the next places
+  // do not wait for the lane flops' fan-out into the payload muxes
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       entry_lane_q <= '0;
+      given_q      <= '0;
     end else begin
       entry_lane_q <= entry_lane_d;
+      for (int e = 0; e < Entries; e++) begin
+        given_q[e] <= |entry_lane_d[e];
+      end
     end
   end
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      given_q[e] = |entry_lane_q[e];
       written[e] = |(entry_lane_q[e] & write_valid);
     end
   end

@@ -119,6 +119,8 @@ module tb_dsc_disp;
     int fired_count;
     int poisoned_reads;
     int bus_reads;
+    int room_splits;
+    int inner_splits;
 
     function void fail(string what);
       if (errors == 0) first_error = $sformatf("cycle %0d: %s", cyc, what);
@@ -159,7 +161,8 @@ module tb_dsc_disp;
     endfunction
 
     // Room of a bank for a thread: the other thread keeps its unused share. Steering in R3
-    // counts the lanes of the bundle in D as held.
+    // takes the occupancy of the cycle before, with the lanes of the bundles in D in that
+    // cycle and in this one counted as held.
     function int room(int bank, int thread);
       int own = steer_count(bank, thread);
       int other = steer_count(bank, 1 - thread);
@@ -167,7 +170,20 @@ module tb_dsc_disp;
     endfunction
 
     function int steer_count(int bank, int thread);
-      return int'(count[bank][thread]) + ((held_thread == thread && bank < 2) ? held_lanes[bank] : 0);
+      return int'(shown_count[bank][thread])
+          + ((shown_held_thread == thread) ? shown_held[bank] : 0)
+          + ((held_thread == thread) ? held_lanes[bank] : 0);
+    endfunction
+
+    // Occupancy and held lanes of banks 0 and 1 as presented in the last cycle
+    logic [NumBanks-1:0][NumThreads-1:0][BankIndexWidth-1:0] shown_count;
+    int shown_held[2];
+    thread_t shown_held_thread;
+
+    function void show(bit in_reset);
+      shown_count = in_reset ? '0 : count;
+      shown_held = in_reset ? '{0, 0} : held_lanes;
+      shown_held_thread = held_thread;
     endfunction
 
     // Resources of the bundle in D, which the bundle picked for R3 must leave
@@ -185,6 +201,7 @@ module tb_dsc_disp;
     function int fit_room(int bank, int thread);
       int own = int'(count[bank][thread]) + ((held_thread == thread) ? d_bank[bank] : 0);
       int other = int'(count[bank][1-thread]) + ((held_thread != thread) ? d_bank[bank] : 0);
+      if (bank < 2) return room(bank, thread);
       return BankEntries - own - ((other > BankShare) ? other : BankShare);
     endfunction
 
@@ -210,8 +227,10 @@ module tb_dsc_disp;
       for (int c = na; c >= 0; c--) begin
         if ((occ1 + n1 + na - c) - (occ0 + n0 + c) <= 1) k = c;
       end
+      if (k > high || k < low) room_splits++;
       if (k > high) k = high;
       if (k < low) k = low;
+      if (k > 0 && k < na) inner_splits++;
       return k;
     endfunction
 
@@ -823,6 +842,7 @@ module tb_dsc_disp;
     m.expect_cycle();
     #1;
     compare();
+    m.show(!m.rst);
     seen_entry = sched_bus.entry;
     seen_open = sched_bus.src_open;
     @(posedge clk);
@@ -1051,6 +1071,10 @@ module tb_dsc_disp;
 
     $display("dispatched %0d bundles, %0d poisoned reads, %0d bus reads", m.fired_count,
              m.poisoned_reads, m.bus_reads);
+    $display("%0d ALU splits set by a bank's room, %0d split between the banks", m.room_splits,
+             m.inner_splits);
+    if (m.room_splits == 0) m.fail("no ALU split was set by a bank's room");
+    if (m.inner_splits == 0) m.fail("no ALU split put lanes in both banks");
     if (m.errors == 0) begin
       $display("PASS tb_dsc_disp");
       $finish;
