@@ -144,7 +144,14 @@ No.   Failing case                                  Severity  Fix or reason for 
       while the bundle in D writes the same free              are neither valid nor given to the bundle in  of both threads fill bank 3 back to back,
       entries, so the second bundle overwrites the            D, and counts the bundle in D in the bank     one of them held in D, with both events
       first and its thread hangs.                             occupancy. Its entries stay given until D     counted. The bank assertion that every write
-                                                              writes them or drops the bundle.              in D finds its entry.
+                                                              writes them or drops the bundle. The rooms    in D finds its entry. dsc_disp unit test,
+                                                              of banks 0 and 1 are registered a cycle       which steers random bundles of both threads
+                                                              ahead, and thread select counts every uop     by the registered rooms and fails when no
+                                                              fixed to one of them against that bank, CSR   ALU split was set by a bank's room. The
+                                                              and FuSys uops included, so the bundle fits   dispatch assertion that every bundle in R3
+                                                              the rooms.                                    fits the rooms, in every suite, among them
+                                                                                                            the lite replay-shadow suite, which failed
+                                                                                                            it while a fence was counted as an ALU uop.
 21    The squash list of cycle 1 left out the       Medium    Both are squashed or killed in cycle 1 by     Top-level assertion that no LSQ notice of a
       bundle in D with its LSQ allocation notices,            the partial flush, which the ROB shows in     thread appears in its flush cycle, in every
       and the kill of reserved broadcasts did not             cycle 1 from the registered resolution. A     suite. Top-level cancel-squash suite, which

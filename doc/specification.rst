@@ -461,12 +461,14 @@ bundle in repair cycle 1.
 * load and store credits of the thread.
 
 An ALU uop in flight is counted against both bank 0 and bank 1, because either
-can take it. A uop fixed to bank 0 or bank 1 must fit that bank's room after
-these counts, and the uops of the bundle for either bank, its ALU uops
-included, must fit the sum of the two rooms after every uop in flight for
-them. An ALU uop of the bundle is therefore checked against the sum alone,
-and a bundle with no uop fixed to bank 0 or bank 1 is not held back when the
-uops in flight, counted against both, exceed one of the two rooms.
+can take it. Multiply and divide uops are fixed to bank 0, and control
+transfers, CSR and ``FuSys`` uops to bank 1 (section 7.2). A uop fixed to bank
+0 or bank 1 must fit that bank's room after these counts, and the uops of the
+bundle for either bank, its ALU uops included, must fit the sum of the two
+rooms after every uop in flight for them. An ALU uop of the bundle is therefore
+checked against the sum alone, and a bundle with no uop fixed to bank 0 or bank
+1 is not held back when the uops in flight, counted against both, exceed one of
+the two rooms.
 
 A repairing thread in its two priority cycles is the exception. When its
 candidate from trace lines is not covered whole, it is cut to the longest
@@ -840,25 +842,33 @@ bank's room for the thread (section 5.2). This comparison counts the total
 occupancy of each bank, with the entries of both threads.
 
 The steering is made in the bundle's R3 cycle from terms registered in the
-cycle before. They count the occupancy of each bank in that cycle, with the
-lanes of the bundle in D in that cycle and of the bundle in D in the R3 cycle
-as held, so an entry that leaves in the cycle before R3 is counted one cycle
-late. This count is never below the occupancy of the R3 cycle, and the bundles
-that it adds are among those that thread select counted for the bundle
-(section 5.2), so each bank's room for the thread still covers the bundle's
-lanes that must go to that bank, and the two rooms together cover all of its
-lanes of banks 0 and 1. In the same cycle each bank places the lanes steered
-to it, in lane order, on its free entries in index order. An entry counts as
-free when it is neither valid nor given to the bundle in D, and it stays given
-until D writes it or drops the bundle. D then only writes the entries given to
-it. A bundle dropped in D, by a flush or by the rename hold, keeps its entries
-out of the next bundle's placement for that one cycle, as thread select counts
-it (section 5.2). One integer divide is selected a cycle, on I1 only, and one
-FP divide or square root, on FP1 only, because the execution cluster has one
-divider of each kind. CSR and ``FuSys`` uops issue on I3 with the ALU timing.
-An AMO, LR or SC issues on ST as a serializing uop. The issue ports are
-numbered from I0 = 0 to FP1 = 8 in the order I0, I1, I2, I3, LD0, LD1, ST,
-FP0, FP1.
+cycle before. They count the registered occupancy of each bank in that cycle,
+with the lanes of the bundle in D in that cycle and of the bundle in D in the
+R3 cycle as held, so an entry that leaves in the cycle before R3 is counted one
+cycle late. The steering relies on the following rule of thread select, so that
+every bundle fits and dispatch never stalls. A bundle selected in cycle T
+reaches R3 in cycle T+3, and thread select checks it against each bank's
+occupancy of cycle T with every bundle of either thread in R1 to D counted in
+flight (section 5.2). Thread select may count an entry as free in cycle T only
+when the entry has left the bank's registered occupancy by cycle T+2, as the
+entries squashed by a bank in cycle T+1 or earlier have. A repairing thread's
+bundle selected in repair cycle 1 may therefore be checked against the entries
+that survive the squash of that cycle. The registered occupancy of cycle T+2
+then exceeds that of cycle T by at most the writes of bundles counted in
+flight, and the held lanes are lanes of the same bundles, so each bank's room
+for the thread covers the bundle's lanes fixed to that bank, and the two rooms
+together cover all of its lanes of banks 0 and 1. In the same cycle each bank
+places the lanes steered to it, in lane order, on its free entries in index
+order. An entry counts as free when it is neither valid nor given to the bundle
+in D, and it stays given until D writes it or drops the bundle. D then only
+writes the entries given to it. A bundle dropped in D, by a flush or by the
+rename hold, keeps its entries out of the next bundle's placement for that one
+cycle, as thread select counts it (section 5.2). One integer divide is selected
+a cycle, on I1 only, and one FP divide or square root, on FP1 only, because the
+execution cluster has one divider of each kind. CSR and ``FuSys`` uops issue on
+I3 with the ALU timing. An AMO, LR or SC issues on ST as a serializing uop. The
+issue ports are numbered from I0 = 0 to FP1 = 8 in the order I0, I1, I2, I3,
+LD0, LD1, ST, FP0, FP1.
 
 7.3 Wakeup, Select and Result Reservation
 =========================================

@@ -175,13 +175,13 @@ module dsc_tsel_queue
     need.int_dsts = {2'b0, is_renamed(dst) && !dst.areg.fp};
     need.fp_dsts  = {2'b0, is_renamed(dst) && dst.areg.fp};
     case (fu)
-      FuMul, FuDiv:        need.muldiv = 3'd1;
-      FuBr, FuJal, FuJalr: need.control = 3'd1;
-      FuLoad:              need.memory = 3'd1;
-      FuStore:             need.memory = 3'd1;
-      FuAmo:               need.memory = 3'd1;
-      FuFpu, FuFdiv:       need.fpu = 3'd1;
-      default:             need.alu = 3'd1;
+      FuMul, FuDiv:                      need.muldiv = 3'd1;
+      FuBr, FuJal, FuJalr, FuCsr, FuSys: need.control = 3'd1;
+      FuLoad:                            need.memory = 3'd1;
+      FuStore:                           need.memory = 3'd1;
+      FuAmo:                             need.memory = 3'd1;
+      FuFpu, FuFdiv:                     need.fpu = 3'd1;
+      default:                           need.alu = 3'd1;
     endcase
     need.loads  = {2'b0, fu inside {FuLoad, FuAmo}};
     need.stores = {2'b0, fu inside {FuStore, FuAmo}};

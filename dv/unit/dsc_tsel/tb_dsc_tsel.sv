@@ -194,7 +194,7 @@ module tb_dsc_tsel;
     end
     case (lane.uop.fu)
       FuMul, FuDiv: n.muldiv++;
-      FuBr, FuJal, FuJalr: n.control++;
+      FuBr, FuJal, FuJalr, FuCsr, FuSys: n.control++;
       FuLoad, FuStore, FuAmo: n.memory++;
       FuFpu, FuFdiv: n.fpu++;
       default: n.alu++;
