@@ -27,24 +27,50 @@ module dsc_sched_slot
 
   // The lane of rank r in R3 takes the free entry of rank r, and the entries given to the
   // bundle in D count as taken until that bundle writes or is dropped
-  logic [    Entries-1:0]                  free;
-  logic [    Entries-1:0][            4:0] free_rank;
-  logic [    Entries-1:0][BundleWidth-1:0] rank_hit;
-  logic [BundleWidth-1:0][BundleWidth-1:0] rank_lane;
-  logic [    Entries-1:0][BundleWidth-1:0] entry_lane_d;
+  localparam int Levels = $clog2(Entries);
+
+  // A count of free entries, bit k set for at least k+1. Ranks past the bundle never place a
+  // lane, so the count saturates there.
+  typedef logic [BundleWidth-1:0] rank_therm_t;
+
+  function automatic rank_therm_t therm_sum(rank_therm_t low, rank_therm_t high);
+    rank_therm_t sum;
+    for (int k = 0; k < BundleWidth; k++) begin
+      sum[k] = low[k] | high[k];
+      for (int i = 1; i <= k; i++) begin
+        sum[k] = sum[k] | (low[i-1] & high[k-i]);
+      end
+    end
+    return sum;
+  endfunction
+
+  logic        [    Entries-1:0]                  free;
+  rank_therm_t [    Entries-1:0]                  free_below;
+  logic        [    Entries-1:0][BundleWidth-1:0] rank_hit;
+  logic        [BundleWidth-1:0][BundleWidth-1:0] rank_lane;
+  logic        [    Entries-1:0][BundleWidth-1:0] entry_lane_d;
 
   assign free = ~valid_q & ~given_q;
 
+  // Free entries below each entry, as a parallel prefix of saturating thermometers, so that
+  // no adder chain sits on the loop from the given entries back to themselves
   always_comb begin
+    rank_therm_t [Entries-1:0] prefix;
     for (int e = 0; e < Entries; e++) begin
-      logic [Entries-1:0] below;
-      below = '0;
-      for (int f = 0; f < e; f++) begin
-        below[f] = free[f];
+      prefix[e] = rank_therm_t'(free[e]);
+    end
+    for (int level = 0; level < Levels; level++) begin
+      for (int e = Entries - 1; e >= (1 << level); e--) begin
+        prefix[e] = therm_sum(prefix[e-(1<<level)], prefix[e]);
       end
-      free_rank[e] = 5'($countones(below));
+    end
+    free_below[0] = '0;
+    for (int e = 1; e < Entries; e++) begin
+      free_below[e] = prefix[e-1];
+    end
+    for (int e = 0; e < Entries; e++) begin
       for (int r = 0; r < BundleWidth; r++) begin
-        rank_hit[e][r] = free[e] && free_rank[e] == 5'(r);
+        rank_hit[e][r] = free[e] && !free_below[e][r] && (r == 0 || free_below[e][r-1]);
       end
     end
   end
