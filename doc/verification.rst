@@ -953,7 +953,7 @@ rename_isolation  8 tags a class, 2 threads,      induction          28  caught
 rename_serial     The same, traffic on thread 0   depth 8            42  caught
 rename_partition  The same with dsc_rob at 4      depth 11          994  2 caught
                   rows of 4 entries
-rename_walk       The same                        cover 11          320  none (cover)
+rename_walk       The same                        cover 11           62  none (cover)
 sched_bank        One bank of 4 entries, its 3    induction          97  3 caught
                   ports, 4 poison bits
 rob               dsc_rob with 4 rows of 4        depth 6            20  caught
@@ -970,11 +970,12 @@ in 226 s of CPU and ckpt-walk-head in step 10 in 489 s. The bugs of rob,
 rob_reuse, rename_isolation and rename_serial were caught again by their own
 targets on the same sources. The three of sched_bank were caught by
 ``make formal-planted FORMAL_JOBS=1`` in an earlier round and were not run
-again. ``FORMAL_TIMEOUT`` is 1,800 s in CI, so that
-a run on a loaded machine can end, but rename_partition took 1,836 s of wall
-time here and rob_ages 1,850 s, so at that load both would have timed out in
-CI. rename_walk reached its covers after 47 s and spent the rest of its time
-writing their trace. The time on 2 idle cores was not measured.
+again. rename_partition took 1,836 s of wall time in that run and rob_ages
+1,850 s, so ``FORMAL_TIMEOUT`` was raised from 1,800 s to 3,000 s, which lets
+a run on a loaded machine end with a verdict. rename_walk reached its covers
+after 47 s and spent the rest of its 320 s writing their traces, so it now
+writes none (``vcd off``), and ``make build/formal/rename_walk.result`` then
+took 62 s of CPU. The time on 2 idle cores was not measured.
 
 Before dsc_rob joined it, rename_partition drove the ROB's ports from a
 four-entry buffer in the wrapper, which sent a walk's entries in the cycle
