@@ -4,7 +4,9 @@
 
 module dsc_top_chk
   import dsc_pkg::*;
-(
+#(
+    parameter int SelectChecks = 11
+) (
     input logic                           clk,
     input logic                           rst_n,
 `ifndef DSC_LITE
@@ -17,6 +19,12 @@ module dsc_top_chk
     input logic                           bundle_valid,
     input thread_t                        bundle_thread,
     input logic       [   NumThreads-1:0] flush_all,
+    input logic       [   NumThreads-1:0] rename_hold,
+    input logic       [   NumThreads-1:0] select_line,
+    input logic       [   NumThreads-1:0] select_eligible,
+    input logic       [   NumThreads-1:0] select_fits_first,
+    input logic       [   NumThreads-1:0][SelectChecks-1:0] select_room_first,
+    input logic       [     NumBanks-1:0][NumThreads-1:0][BankIndexWidth-1:0] bank_free,
 `endif
     input logic       [NumIssuePorts-1:0] iss_valid,
     input issue_t     [NumIssuePorts-1:0] iss,
@@ -159,6 +167,122 @@ module dsc_top_chk
       if (rst_n && repair_due[t]) begin
         if (repair_pair[t]) dsc_chk_event("repair-bound-first-of-two", t);
         else dsc_chk_event("repair-bound", t);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Second thread of a pair
+  // ===========================================================================
+
+  // Of two mispredicts accepted in one cycle, the thread whose request waits
+  // has it taken in cycle 1 and its hit shown in cycle 2, and its bundle is in
+  // R1 by cycle 3. One lookup port and one bundle a cycle into R1 give that
+  // cycle.
+  logic [NumThreads-1:0] second_start;
+  logic [NumThreads-1:0] second_wait;
+  logic [NumThreads-1:0] second_first;
+  logic [NumThreads-1:0] second_hit;
+  logic [NumThreads-1:0] second_due;
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_second
+    assign second_start[t] = pair_taken && res[t].ckpt.valid && !request_taken[t];
+    assign second_hit[t] = second_first[t] && hit_shown[t] && !flush_all[t] && !mispredict_shown[t];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        second_wait[t]  <= 1'b0;
+        second_first[t] <= 1'b0;
+        second_due[t]   <= 1'b0;
+      end else begin
+        second_wait[t]  <= second_start[t];
+        second_first[t] <= second_wait[t] && request_taken[t] && !flush_all[t]
+            && !mispredict_shown[t];
+        second_due[t]   <= second_hit[t];
+      end
+    end
+
+    a_repair_bound_second :
+    assert property (second_hit[t] |-> ##[0:1] bundle_of[t])
+    else begin
+      $warning("thread %0d: no bundle in R1 by cycle 3 as the second thread of a pair", t);
+      dsc_chk_event("repair-bound-second-missed", t);
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst_n && second_due[t]) dsc_chk_event("repair-bound-second-of-two", t);
+    end
+  end
+
+  // ===========================================================================
+  // Causes of a repair-bound miss
+  // ===========================================================================
+
+  // The first correct-path bundle is in R1 in cycle 2 only when thread select
+  // takes it in cycle 1, so each miss of a single repair is counted once by
+  // what held the thread back in cycle 1. A first uop that found no room in
+  // cycle 1 but finds it in cycle 2 or 3, after the squash and the return of
+  // the squashed ROB rows, was held back by the thread's wrong path; one that
+  // finds none in any of them meets a back-end stall. The value of both counts
+  // is the mask of the checks that failed in cycle 1: bit 0 integer tags, 1 FP
+  // tags, 2 bank 0, 3 bank 1, 4 banks 0 and 1 together, 5 bank 2, 6 bank 3,
+  // 7 load credits, 8 store credits, 9 ROB rows, 10 scheduler cap.
+  logic [NumThreads-1:0]                   view_hold;
+  logic [NumThreads-1:0]                   view_line;
+  logic [NumThreads-1:0]                   view_eligible;
+  logic [NumThreads-1:0]                   view_fits;
+  logic [NumThreads-1:0][SelectChecks-1:0] view_short;
+  logic [NumThreads-1:0]                   view_other_hold;
+  logic [NumThreads-1:0]                   bundle_early;
+  logic [NumThreads-1:0]                   short_late;
+  logic [NumThreads-1:0][SelectChecks-1:0] short_late_mask;
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NumThreads; t++) begin
+      view_hold[t]       <= rename_hold[t];
+      view_other_hold[t] <= rename_hold[NumThreads-1-t];
+      view_line[t]       <= select_line[t];
+      view_eligible[t]   <= select_eligible[t];
+      view_fits[t]       <= select_fits_first[t];
+      view_short[t]      <= ~select_room_first[t];
+      bundle_early[t]    <= bundle_of[t];
+    end
+  end
+
+  // A checked single repair whose thread has no room left in banks 0 and 1
+  // by the counts that dispatch shows in cycle 1, before the squash
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int t = 0; t < NumThreads; t++) begin
+        if (repair_hit[t] && !repair_pair[t] && bank_free[0][t] == '0 && bank_free[1][t] == '0) begin
+          dsc_chk_event("repair-banks-full", t);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      short_late <= '0;
+      short_late_mask <= '0;
+    end else begin
+      for (int t = 0; t < NumThreads; t++) begin
+        short_late[t] <= 1'b0;
+        if (repair_due[t] && !repair_pair[t] && !bundle_of[t] && !bundle_early[t]) begin
+          if (view_hold[t]) dsc_chk_event("repair-miss-walk-hold", t);
+          else if (!view_line[t]) dsc_chk_event("repair-miss-no-line", t);
+          else if (view_eligible[t]) dsc_chk_event("repair-miss-other-thread", t);
+          else if (!view_fits[t] && select_fits_first[t])
+            dsc_chk_event("repair-miss-wrong-path", int'(view_short[t]));
+          else if (!view_fits[t]) begin
+            short_late[t] <= 1'b1;
+            short_late_mask[t] <= view_short[t];
+          end else dsc_chk_event("repair-miss-other", int'(view_other_hold[t]));
+        end
+        if (short_late[t]) begin
+          if (select_fits_first[t]) dsc_chk_event("repair-miss-wrong-path", int'(short_late_mask[t]));
+          else dsc_chk_event("repair-miss-stall", int'(short_late_mask[t]));
+        end
       end
     end
   end
@@ -430,6 +554,19 @@ bind dsc_top dsc_top_chk u_top_chk (
     .bundle_valid   (bundle_link.valid),
     .bundle_thread  (bundle_link.thread),
     .flush_all      (flush_all),
+    .rename_hold    (rename_hold),
+    .select_line    (u_tsel.cand_any),
+    .select_eligible(u_tsel.eligible),
+    .select_fits_first({u_tsel.lanes_fit[1][0], u_tsel.lanes_fit[0][0]}),
+    .select_room_first({
+      u_tsel.u_reserve.g_check[1].g_size[0].sched_ok,
+      u_tsel.u_reserve.g_check[1].g_size[0].rob_ok,
+      u_tsel.u_reserve.g_check[1].g_size[0].room,
+      u_tsel.u_reserve.g_check[0].g_size[0].sched_ok,
+      u_tsel.u_reserve.g_check[0].g_size[0].rob_ok,
+      u_tsel.u_reserve.g_check[0].g_size[0].room
+    }),
+    .bank_free      (avail_link.bank_free),
 `endif
     .iss_valid      (iss_valid),
     .iss            (iss),

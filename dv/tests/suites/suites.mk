@@ -216,13 +216,14 @@ ifeq ($(VARIANT),smt2)
 # every single trace-exit repair with a correct-path hit held to the 2-cycle
 # bound, both threads on one-trace loops
 $(eval $(call top_suite,repair-bound,--t0 $(P)/repairloop.elf --t1 $(P)/repairloop.elf --spike --seed 47 --mispredict 0.06 \
-  --expect-event repair-bound --fail-on-event repair-bound-missed,47))
+  --expect-event repair-bound --fail-on-event repair-bound-missed --fail-on-event repair-miss-wrong-path,47))
 
 # mispredicts of both threads in one cycle on one-trace loops, timed apart,
 # with the lookup order of each pair checked
 $(eval $(call top_suite,repair-pairs,--t0 $(P)/repairloop.elf --t1 $(P)/repairloop.elf --spike --seed 43 --mispredict 0.06 \
   --pair-resolutions --expect-event pair-request-order --expect-event repair-latency-pair-thread-1 --expect-event repair-bound-first-of-two \
-  --fail-on-event repair-bound-first-missed,43))
+  --expect-event repair-bound-second-of-two --fail-on-event repair-bound-first-missed \
+  --fail-on-event repair-bound-second-missed,43))
 endif
 
 # a dependent ALU chain issued one uop a cycle
