@@ -24,7 +24,7 @@ module dsc_top_chk
     input logic       [   NumThreads-1:0] select_eligible,
     input logic       [   NumThreads-1:0] select_fits_first,
     input logic       [   NumThreads-1:0][SelectChecks-1:0] select_room_first,
-    input logic       [     NumBanks-1:0][NumThreads-1:0][BankIndexWidth-1:0] bank_free,
+    input logic       [     NumBanks-1:0][NumThreads-1:0][BankIndexWidth-1:0] bank_held,
 `endif
     input logic       [NumIssuePorts-1:0] iss_valid,
     input issue_t     [NumIssuePorts-1:0] iss,
@@ -249,12 +249,13 @@ module dsc_top_chk
     end
   end
 
-  // A checked single repair whose thread has no room left in banks 0 and 1
-  // by the counts that dispatch shows in cycle 1, before the squash
+  // A checked single repair whose thread holds more than its share of banks
+  // 0 and 1 in cycle 1, before the squash
   always_ff @(posedge clk) begin
     if (rst_n) begin
       for (int t = 0; t < NumThreads; t++) begin
-        if (repair_hit[t] && !repair_pair[t] && bank_free[0][t] == '0 && bank_free[1][t] == '0) begin
+        if (repair_hit[t] && !repair_pair[t] && int'(bank_held[0][t]) > BankShare
+            && int'(bank_held[1][t]) > BankShare) begin
           dsc_chk_event("repair-banks-full", t);
         end
       end
@@ -566,7 +567,7 @@ bind dsc_top dsc_top_chk u_top_chk (
       u_tsel.u_reserve.g_check[0].g_size[0].rob_ok,
       u_tsel.u_reserve.g_check[0].g_size[0].room
     }),
-    .bank_free      (avail_link.bank_free),
+    .bank_held      (u_backend.sched_if.count),
 `endif
     .iss_valid      (iss_valid),
     .iss            (iss),

@@ -218,6 +218,14 @@ ifeq ($(VARIANT),smt2)
 $(eval $(call top_suite,repair-bound,--t0 $(P)/repairloop.elf --t1 $(P)/repairloop.elf --spike --seed 47 --mispredict 0.06 \
   --expect-event repair-bound --fail-on-event repair-bound-missed --fail-on-event repair-miss-wrong-path,47))
 
+# a branch behind a divide chain whose wrong path fills the thread's part of
+# banks 0 and 1 with ALU uops that cannot issue, repaired with its bundle in R1
+# by cycle 2, on both threads, because the occupancy policy holds back a
+# thread that fills the banks beside a faster one
+$(eval $(call top_suite,repair-wrong-path,--t0 $(P)/wrongfill.elf --t1 $(P)/wrongfill.elf --spike --seed 48 --mispredict 0.1 \
+  --divide-latency 30 --expect-event repair-banks-full --expect-event repair-bound \
+  --fail-on-event repair-bound-missed --fail-on-event repair-miss-wrong-path,48))
+
 # mispredicts of both threads in one cycle on one-trace loops, timed apart,
 # with the lookup order of each pair checked
 $(eval $(call top_suite,repair-pairs,--t0 $(P)/repairloop.elf --t1 $(P)/repairloop.elf --spike --seed 43 --mispredict 0.06 \
