@@ -13,8 +13,9 @@ mid-operation. Each fault that could be shown with a failing case is listed in
 the following table with its severity, the fix that the design now carries or
 the reason for none, and the test or run that covers it. Rows 1 to 12 come from
 the check of the first architecture, rows 13 to 17 from the check of its
-amended form, and rows 18 to 22 from the check of the registered resolution
-and the shorter select loop. Cycle numbers are counted from the select of the load or uop
+amended form, rows 18 to 22 from the check of the registered resolution
+and the shorter select loop, and row 23 from the repair bound checked at the
+ports. Cycle numbers are counted from the select of the load or uop
 concerned (t), or from the resolution (cycle 0).
 
 ====  ============================================  ========  ============================================  ============================================
@@ -158,7 +159,14 @@ No.   Failing case                                  Severity  Fix or reason for 
       request ready was low in cycle 0 and in its             cycle 2 and R1 in cycle 3, the earliest that  reports repairs of both threads in one cycle
       flush cycle 1, and thread 0's next request              one lookup port and one R1 thread a cycle     apart from single ones. Unit test dsc_tc
       took the port in cycle 2, so the bundle                 allow. Cycle 2 would need a second lookup     late repair request, with a full flush in
-      entered R1 in cycle 5.                                  port and an R1 split between threads, so      the cycle of the kept priority.
-                                                              cycle 3 stays a missed target for that case,
-                                                              listed in the known issues with its figure.
+      entered R1 in cycle 5.                                  port and an R1 split between threads, so      the cycle of the kept priority. Top-level
+                                                              cycle 3 stays a missed target for that case,  a_repair_bound_second, which the
+                                                              listed in the known issues with its figure.   repair-pairs suite fails on.
+23    A single repair's own wrong-path uops hold    High      None yet. A bound of what the squash leaves,  Top-level repair-wrong-path suite (smt2),
+      its bank entries until the squash of cycle              recorded per checkpoint when a bundle         a branch behind a divide chain whose wrong
+      1 and its ROB rows until they return in                 naming it is in D and registered in cycle 0,  path fills banks 0 and 1, which counts such
+      cycle 2, so thread select finds no room for             cut the misses of the walk suites by four     repairs and fails on a miss held by the
+      the first correct-path uop in cycle 1 and               fifths but overfilled a bank in               wrong path. The repair-bound suite fails on
+      the bundle enters R1 in cycle 3 or later.               top-cancel-squash and was taken out. The      any miss, and the repair suites count each
+                                                              miss stays in the known issues.               miss by cause.
 ====  ============================================  ========  ============================================  ============================================

@@ -130,11 +130,18 @@ repair                    Repair latency per event with the other thread running
                           bound assertion
 repair-bound              Every single trace-exit repair whose correct-path
                           request hit held to the 2-cycle bound at the ports,
-                          both threads on one-trace loops (smt2 only)
+                          both threads on one-trace loops, failing on any miss
+                          and on any miss caused by the wrong path (smt2 only)
 repair-pairs              Mispredicts of both threads in one cycle on one-trace
                           loops, each thread's repair latency timed at the ports,
-                          the lookup port given to thread 0, and the thread
-                          served first held to the 2-cycle bound (smt2 only)
+                          the lookup port given to thread 0, the thread served
+                          first held to the 2-cycle bound and the thread served
+                          second to R1 by cycle 3 (smt2 only)
+repair-wrong-path         A branch behind a chain of divides, whose wrong path
+                          fills the thread's room in banks 0 and 1 with ALU uops
+                          that cannot issue, each such repair counted, failing
+                          on any repair-bound miss and on a miss held by the
+                          wrong path (smt2 only)
 alu-chain                 A chain of dependent one-cycle ALU uops, with pairs
                           issued in consecutive cycles counted
 cancel-squash             Memory uops announced in the cycle before their load's
@@ -370,6 +377,31 @@ repair-bound                   A repair is checked by a_repair_bound (value:
 repair-bound-missed            a_repair_bound fails (value: thread)
 repair-bound-first-of-two      A repair is checked by a_repair_bound_first
 repair-bound-first-missed      a_repair_bound_first fails
+repair-bound-second-of-two     The repair of the thread served second in a
+                               pair, whose request is taken in cycle 1 and
+                               hits in cycle 2, is checked by
+                               a_repair_bound_second, which holds its bundle
+                               to R1 by cycle 3 (value: thread)
+repair-bound-second-missed     a_repair_bound_second fails (value: thread)
+repair-banks-full              A repair checked by a_repair_bound whose thread
+                               holds more than its share (BankShare) of bank 0
+                               and of bank 1 in cycle 1 (value: thread)
+repair-miss-walk-hold          A miss of a_repair_bound whose thread had its
+                               rename held for a walk in cycle 1 (value:
+                               thread)
+repair-miss-no-line            A miss whose thread had no uop queued in
+                               cycle 1 (value: thread)
+repair-miss-other-thread       A miss whose thread was eligible in cycle 1 and
+                               lost the select to the other thread (value:
+                               thread)
+repair-miss-wrong-path         A miss whose first uop was not covered in cycle 1
+                               but is covered in cycle 2 or 3, after the squash
+                               and the return of the squashed rows (value: the
+                               mask of the checks short in cycle 1, below)
+repair-miss-stall              A miss whose first uop is not covered in cycles 1
+                               to 3, a back-end stall (value: the same mask)
+repair-miss-other              Any other miss (value: 1 when the other thread's
+                               rename was held)
 pair-request-order             A cycle with both threads' mispredicts
                                accepted is checked by a_pair_request_order
                                (value: the thread whose request is taken, 2
@@ -397,6 +429,18 @@ mispredict-beside-notice       An accepted mispredict is presented while an LSQ
                                notice of its thread is shown (value: thread)
 =============================  ===============================================
 
+The mask of a miss's cause has one bit per check of thread select on the first
+uop: bit 0 integer tags, 1 FP tags, 2 bank 0, 3 bank 1, 4 banks 0 and 1
+together, 5 bank 2, 6 bank 3, 7 load credits, 8 store credits, 9 ROB rows and
+10 the scheduler cap. The cause of a miss is read from thread select's own
+checks in cycles 1 to 3, so the split between the wrong path and a back-end
+stall rests on those checks, while the miss itself is seen at the ports.
+Every miss counts under exactly one cause. The dispatch checker's a_bank_fits,
+a_rows_fit, a_credits_fit and a_store_credits_fit hold in every suite that a
+bundle in D fits the thread's room in each bank, the free ROB rows and its LSQ
+credits, so no bank, row pool or credit count is overfilled and dispatch never
+stalls.
+
 Dispatch of a uop that is not a memory uop is not visible at the ports, so
 dispatch-before-cancel counts memory uops only, and the consumer is known only
 when it issues. A consumer woken in the cycle before the cancel cannot be
@@ -416,6 +460,7 @@ Suite                     Build  Events
 repair                    smt2   1,429 repairs checked, 3 missed the bound (counted
                                  only), 261 pairs with the lookup port given to thread 0
 repair-bound              smt2   2,065 repairs checked, none missed the bound
+repair-wrong-path         smt2   not run on these sources
 repair-pairs              smt2   112 pairs, the lookup port given to thread 0 in all,
                                  thread 1's bundle in R1 in cycle 3 in all 110 timed,
                                  105 first threads checked, none missed, 1,835 single
@@ -423,9 +468,10 @@ repair-pairs              smt2   112 pairs, the lookup port given to thread 0 in
 qsort-sha                 smt2   740 repairs checked, 6 missed the bound (counted only)
 recovery-walk             smt2   3,532 repairs checked, 521 missed the bound (counted
                                  only), 38 pairs with the lookup port given to thread 0
-corner-simultaneous-walk  smt2   12,747 repairs checked, 1,904 missed the bound, 50 of
-                                 325 first threads of a pair missed (counted only), 559
-                                 pairs with the lookup port given to thread 0
+corner-simultaneous-walk  smt2   12,810 repairs checked, 1,873 missed the bound, 39 of
+                                 332 first threads and 26 of 289 second threads of a
+                                 pair missed (counted only), 555 pairs with the lookup
+                                 port given to thread 0
 alu-chain                 smt2   43,428 back-to-back ALU pairs
 alu-chain                 lite   41,504 back-to-back ALU pairs
 cancel-squash             smt2   Passes with the registered resolution; before it, 185
@@ -485,7 +531,11 @@ Case   Test                                               State
 21     a_no_notice_in_flush in every top-level suite;     run
        cancel-squash suite
 22     repair-pairs suite, repair latency of the second   run
-       thread of a pair; dsc_tc late repair request
+       thread of a pair, a_repair_bound_second; dsc_tc
+       late repair request
+23     repair-wrong-path suite (not run on these          not run
+       sources), repair-bound suite; miss causes
+       counted in the repair suites
 =====  =================================================  =================
 
 The counterexamples of the replay models are directed unit tests of
