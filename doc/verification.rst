@@ -460,11 +460,14 @@ Suite                     Build  Events
 repair                    smt2   1,429 repairs checked, 3 missed the bound (counted
                                  only), 261 pairs with the lookup port given to thread 0
 repair-bound              smt2   2,065 repairs checked, none missed the bound
-repair-wrong-path         smt2   not run on these sources
-repair-pairs              smt2   112 pairs, the lookup port given to thread 0 in all,
-                                 thread 1's bundle in R1 in cycle 3 in all 110 timed,
-                                 105 first threads checked, none missed, 1,835 single
-                                 repairs checked, none missed
+repair-wrong-path         smt2   665 repairs checked, 2 missed the bound (one held by
+                                 the wrong path, one losing R1 to the other thread's
+                                 repair), 23 with the thread above its share of banks
+                                 0 and 1 (fails, listed in the known issues)
+repair-pairs              smt2   106 pairs, the lookup port given to thread 0 in all,
+                                 thread 1's bundle in R1 in cycle 3 in all 104 timed,
+                                 101 first and 100 second threads checked, none
+                                 missed, 1,815 single repairs checked, none missed
 qsort-sha                 smt2   740 repairs checked, 6 missed the bound (counted only)
 recovery-walk             smt2   3,532 repairs checked, 521 missed the bound (counted
                                  only), 38 pairs with the lookup port given to thread 0
@@ -533,9 +536,9 @@ Case   Test                                               State
 22     repair-pairs suite, repair latency of the second   run
        thread of a pair, a_repair_bound_second; dsc_tc
        late repair request
-23     repair-wrong-path suite (not run on these          not run
-       sources), repair-bound suite; miss causes
-       counted in the repair suites
+23     repair-wrong-path suite (fails, known issue),      run
+       repair-bound suite; miss causes counted in the
+       repair suites
 =====  =================================================  =================
 
 The counterexamples of the replay models are directed unit tests of
