@@ -14,3 +14,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/if/dsc_fill_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/if/dsc_commit_if.sv" -match "*lane*"
 lint_off -rule UNUSEDSIGNAL -file "*/if/dsc_commit_if.sv" -match "*thread*"
 lint_off -rule UNUSEDSIGNAL -file "*/if/dsc_ctrl_if.sv" -match "*trace_en*"
+
+// The repair checks that read thread select's room view exist in the smt2
+// build alone, so the lite build leaves their view widths unread
+lint_off -rule UNUSEDPARAM -file "*/top/dsc_top_chk.sv" -match "*SelectChecks*"
+lint_off -rule UNUSEDPARAM -file "*/top/dsc_top_chk.sv" -match "*IntBanks*"

@@ -5,7 +5,8 @@
 module dsc_top_chk
   import dsc_pkg::*;
 #(
-    parameter int SelectChecks = 11
+    parameter int SelectChecks = 11,
+    parameter int IntBanks     = 2
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -24,7 +25,7 @@ module dsc_top_chk
     input logic       [   NumThreads-1:0] select_eligible,
     input logic       [   NumThreads-1:0] select_fits_first,
     input logic       [   NumThreads-1:0][SelectChecks-1:0] select_room_first,
-    input logic       [     NumBanks-1:0][NumThreads-1:0][BankIndexWidth-1:0] bank_held,
+    input logic       [   IntBanks-1:0][NumThreads-1:0][BankIndexWidth-1:0] bank_held,
 `endif
     input logic       [NumIssuePorts-1:0] iss_valid,
     input issue_t     [NumIssuePorts-1:0] iss,
@@ -567,7 +568,7 @@ bind dsc_top dsc_top_chk u_top_chk (
       u_tsel.u_reserve.g_check[0].g_size[0].rob_ok,
       u_tsel.u_reserve.g_check[0].g_size[0].room
     }),
-    .bank_held      (u_backend.sched_if.count),
+    .bank_held      (u_backend.sched_if.count[1:0]),
 `endif
     .iss_valid      (iss_valid),
     .iss            (iss),
