@@ -7,7 +7,7 @@ DSC_TOP ?= dsc_top
 
 # Units laid out at the reduced sizes of the proofs, because their full size
 # was judged too large to finish within a layout run here
-DSC_SMALL_UNITS ?= dsc_rob dsc_ckpt dsc_disp dsc_sched
+DSC_SMALL_UNITS ?= dsc_rob dsc_disp dsc_sched
 DSC_ROOT := $(abspath $(dir $(DESIGN_CONFIG))..)
 
 # =============================================================================
