@@ -873,7 +873,11 @@ time. Each proof is one task of a job file, run by ``dv/formal/prove.sh``,
 which prints the verdict with ``induction``, the depth of a bounded proof or
 the depth of a cover, and the CPU time of the run. Anything but a pass fails
 the target, including a time-out (``FORMAL_TIMEOUT``), an error or an undecided
-proof. The proofs are given in the following table.
+proof. Yosys can crash with a segmentation fault in ``opt_dff -sat`` while it
+builds the model of the rename proofs, in about one run in five of rename_walk
+on the same sources. A run whose model build dies this way reaches no solver,
+so ``prove.sh`` prints a ``NOTE`` line and runs it once more, and a second
+crash fails. The proofs are given in the following table.
 
 ================  ======================================================  ===========
 Proof             Property                                                Engine

@@ -45,10 +45,23 @@ run_proof() {
   dir=$work/$name
   log=$work/$name.log
   mkdir -p "$work"
-  rm -rf "$dir"
-  /usr/bin/time -o "$work/$name.time" -f '%U %S %M' \
-    timeout "$limit" sby -f -d "$dir" "$job" ${task:+"$task"} > "$log" 2>&1
-  status=$?
+  local attempt
+  for attempt in 1 2; do
+    rm -rf "$dir"
+    /usr/bin/time -o "$work/$name.time" -f '%U %S %M' \
+      timeout "$limit" sby -f -d "$dir" "$job" ${task:+"$task"} > "$log" 2>&1
+    status=$?
+
+    # Yosys can die on a segmentation fault in opt_dff -sat while it builds
+    # the model, at random from run to run on the rename proofs. Such a run
+    # reaches no solver, so it is run once more, and a second crash fails.
+    if ((attempt == 1)) && grep -q 'base: finished (returncode=-11)' "$log"; then
+      printf 'NOTE  formal %-18s model build crashed (signal 11), run again\n' "$name"
+      mv "$log" "$work/$name.crash.log"
+      continue
+    fi
+    break
+  done
   read -r cpu memory < <(awk '{ printf "%d %d\n", $1 + $2 + 0.5, $3 / 1024 }' "$work/$name.time" 2> /dev/null)
 
   # Only a pass in the run's own status file passes. A time-out, an error or
