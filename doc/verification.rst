@@ -717,6 +717,17 @@ had been built. In it install took 18 s, lint and elab of both builds 678 s
 and 115 CPU seconds in front, and the 17 mutants that ended took 26 to 143 CPU
 seconds each (dsc_rat 138 and 143).
 
+A third rehearsal, on the sources with the steering, select-loop, repair
+counter and partition proof changes, ran to its end in 2,598 s on the shared
+machine beside a synthesis, a layout and the tests of other work (load 7 to
+45). Its steps took test-smt2 2,313 s (5,620 CPU s, 91 passed and 2 known
+issues), test-lite 1,742 s (3,041 CPU s, 43 passed), formal 2,583 s (2,035
+CPU s, with rob_ages at 849 and rename_partition at 874) and the mutants 495 s
+(1,313 CPU s, 29 killed and 1 waived), and coverage passed. Lint failed on two
+warnings of the top checker, and rename_walk failed on a crash of its model
+build (section 10.1). Both were fixed after it, and ``.ci/run`` was not run
+again.
+
 The work was cut by building five unit testbenches with loops rolled
 (``--unroll-count 1 --unroll-stmts 1``), as the scheduler, dispatch and replay
 testbenches already were. Each was timed without ccache on two compile jobs,
