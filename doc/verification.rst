@@ -725,8 +725,29 @@ issues), test-lite 1,742 s (3,041 CPU s, 43 passed), formal 2,583 s (2,035
 CPU s, with rob_ages at 849 and rename_partition at 874) and the mutants 495 s
 (1,313 CPU s, 29 killed and 1 waived), and coverage passed. Lint failed on two
 warnings of the top checker, and rename_walk failed on a crash of its model
-build (section 10.1). Both were fixed after it, and ``.ci/run`` was not run
-again.
+build (section 10.1). Both were fixed after it.
+
+A fourth rehearsal, of the landed sources on a clean clone with an empty home
+folder, ran alone on the 8 cores but for its first minute and passed in
+1,976 s, with 204 passes and no failure. Its steps are given in the following
+table. The proofs are now its longest step, because rename_partition and
+rob_ages share the cores with the tests for most of their run.
+
+=========  =====================================  ========  =======  =================================
+Step       Make target                            Time (s)  CPU (s)  Note
+=========  =====================================  ========  =======  =================================
+install    -                                            15       13  Packages and the simulator's venv
+lint-smt2  ``make lint VARIANT=smt2``                   47       48  In front
+elab-smt2  ``make elab VARIANT=smt2``                    6        5
+lint-lite  ``make lint VARIANT=lite``                   59       46
+elab-lite  ``make elab VARIANT=lite``                   11        6
+test-smt2  ``make test VARIANT=smt2 COVERAGE=1``     1,666    6,096  91 passed, 2 known issues
+test-lite  ``make test VARIANT=lite COVERAGE=1``     1,403    3,494  43 passed
+formal     ``make formal``                           1,959    2,161  Ten proofs, two at a time
+mutants    ``make mutants``                            502    1,693  29 killed, 1 waived
+coverage   ``make coverage``                             2        2  Every cover point reached
+Whole run  ``.ci/run``                               1,976
+=========  =====================================  ========  =======  =================================
 
 The work was cut by building five unit testbenches with loops rolled
 (``--unroll-count 1 --unroll-stmts 1``), as the scheduler, dispatch and replay
