@@ -65,6 +65,12 @@ module dsc_tfill_buffer
                                     : index_t'(int'(base) + Depth - int'(step));
   endfunction
 
+  function automatic logic [Depth-1:0] rotate_up(logic [Depth-1:0] value, int step);
+    for (int i = 0; i < Depth; i++) begin
+      rotate_up[(i+step)%Depth] = value[i];
+    end
+  endfunction
+
   // ===========================================================================
   // State
   // ===========================================================================
@@ -75,10 +81,11 @@ module dsc_tfill_buffer
   logic   [Depth-1:0] cut;
   index_t             head;
   index_t             confirm;
+  logic   [Depth-1:0] confirm_hot;
   index_t             tail;
   count_t             count;
   count_t             unconfirmed;
-  count_t             ready_blocks;
+  logic   [Depth-1:0] ready_blocks;
   logic               skip;
 
   // Entries squashed last cycle come off the pointers this cycle, which keeps
@@ -303,7 +310,6 @@ module dsc_tfill_buffer
   assign cut_lost  = (placed != '0) && (stage_lost || !room) && !skip;
   assign cut_start = group_place && !invalidate && packed_valid[0] && packed_lane[0].block_start;
   assign cut_now   = tail_open && !stage_squash && (cut_lost || cut_start);
-  assign cut_ready = cut_now && (!pending[cut_index] || retired[cut_index]);
 
   index_t [BundleWidth-1:0] position;
 
@@ -363,37 +369,55 @@ module dsc_tfill_buffer
   // compares only steer a one-hot select instead of feeding the adders
   localparam int Steps = CommitWidth + 1;
 
-  logic   [CommitWidth-1:0] run;
-  logic   [CommitWidth-1:0] retire_run;
-  logic   [CommitWidth-1:0] confirm_open;
-  logic   [      Steps-1:0] run_end;
-  logic   [      Steps-1:0] retire_end;
-  logic                     full_flush;
-  logic   [CommitWidth-1:0] end_flag;
-  count_t [      Steps-1:0] end_prefix;
-  index_t [      Steps-1:0] confirm_step;
+  logic    [CommitWidth-1:0] run;
+  logic    [CommitWidth-1:0] retire_run;
+  logic    [CommitWidth-1:0] confirm_open;
+  logic    [      Steps-1:0] run_end;
+  logic    [      Steps-1:0] retire_end;
+  logic                      full_flush;
+  logic    [CommitWidth-1:0] end_flag;
+  rob_id_t [CommitWidth-1:0] step_rob_id;
+  index_t  [      Steps-1:0] confirm_step;
 
+  // Entries at each step from the confirm pointer are read through its one-hot
+  // copy, so that no decode of the pointer comes before the rob_id compares
+  always_comb begin
+    for (int j = 0; j < CommitWidth; j++) begin
+      step_rob_id[j]  = '0;
+      confirm_open[j] = 1'b0;
+      end_flag[j]     = 1'b0;
+      for (int i = 0; i < Depth; i++) begin
+        step_rob_id[j] = step_rob_id[j]
+            | (entry[(i+j)%Depth].uop.rob_id & {RobIdWidth{confirm_hot[i]}});
+        confirm_open[j] = confirm_open[j] || (confirm_hot[i] && pending[(i+j)%Depth]);
+        end_flag[j] = end_flag[j]
+            || (confirm_hot[i] && (entry[(i+j)%Depth].uop.block_end || cut[(i+j)%Depth]));
+      end
+    end
+  end
+
+  // The unconfirmed entries from the confirm pointer on are exactly the
+  // pending ones, and a trimmed entry is no longer pending, so its pending bit
+  // stands for the trimmed count here
   always_comb begin
     logic open;
-    open    = 1'b1;
-    retired = '0;
+    open = 1'b1;
     for (int j = 0; j < CommitWidth; j++) begin
-      index_t idx;
-      logic   match;
-      idx   = confirm_step[j];
+      logic match;
       match = 1'b0;
       for (int k = 0; k < CommitWidth; k++) begin
-        match = match || (commit_valid[k] && (commit_rob_id[k] == entry[idx].uop.rob_id));
+        match = match || (commit_valid[k] && (commit_rob_id[k] == step_rob_id[j]));
       end
+      open          = open && match && confirm_open[j];
+      retire_run[j] = open;
+    end
+  end
 
-      // The unconfirmed entries from the confirm pointer on are exactly the
-      // pending ones, and a trimmed entry is no longer pending, so its pending
-      // bit stands for the trimmed count here
-      confirm_open[j] = pending[idx];
-      open            = open && match && confirm_open[j];
-      retire_run[j]   = open;
-      if (open) begin
-        retired[idx] = 1'b1;
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      retired[i] = 1'b0;
+      for (int j = 0; j < CommitWidth; j++) begin
+        retired[i] = retired[i] || (retire_run[j] && confirm_hot[(i+Depth-j)%Depth]);
       end
     end
   end
@@ -415,20 +439,40 @@ module dsc_tfill_buffer
   assign run_end[CommitWidth]    = run[CommitWidth-1];
   assign retire_end[CommitWidth] = retire_run[CommitWidth-1];
 
-  // Block ends and pointer of each run length
-  always_comb begin
-    count_t ends;
-    ends          = '0;
-    end_prefix[0] = '0;
-    for (int j = 0; j < CommitWidth; j++) begin
-      end_flag[j]     = entry[confirm_step[j]].uop.block_end || cut[confirm_step[j]];
-      ends            = ends + count_t'(end_flag[j]);
-      end_prefix[j+1] = ends;
-    end
-  end
-
   for (genvar j = 0; j < Steps; j++) begin : g_confirm_step
     assign confirm_step[j] = wrap_add(confirm, count_t'(j));
+  end
+
+  // A cut entry that retires now is found by the compare of each step with
+  // the cut entry, which does not wait for the run
+  logic [CommitWidth-1:0] at_cut;
+
+  for (genvar j = 0; j < CommitWidth; j++) begin : g_at_cut
+    assign at_cut[j] = confirm_step[j] == cut_index;
+  end
+
+  assign cut_ready = cut_now && (!pending[cut_index] || ((retire_run & at_cut) != '0));
+
+  // The ready block count is kept as a thermometer, and the count of each run
+  // length is formed ahead of the run by one shift per block end, so the late
+  // run only picks one of them and no adder follows it
+  logic                        pop_end;
+  logic [Depth-1:0]            blocks_held;
+  logic [Steps-1:0][Depth-1:0] blocks_step;
+
+  assign pop_end     = pop && head_valid && head_entry.block_end;
+  assign blocks_held = pop_end ? (ready_blocks >> 1) : ready_blocks;
+
+  always_comb begin
+    logic [Depth-1:0] blocks;
+    blocks         = blocks_held;
+    blocks_step[0] = blocks;
+    for (int j = 0; j < CommitWidth; j++) begin
+      if (end_flag[j]) begin
+        blocks = {blocks[Depth-2:0], 1'b1};
+      end
+      blocks_step[j+1] = blocks;
+    end
   end
 
   // ===========================================================================
@@ -440,18 +484,17 @@ module dsc_tfill_buffer
 
   // Each pointer is formed with and without the group and then selected by
   // the late group write
-  count_t placed_count;
-  count_t count_base;
-  count_t blocks_held;
-  count_t unconfirmed_kept;
-  count_t unconfirmed_grown;
-  count_t blocks_next;
-  count_t blocks_cut;
-  index_t confirm_next;
+  count_t             placed_count;
+  count_t             count_base;
+  count_t             unconfirmed_kept;
+  count_t             unconfirmed_grown;
+  logic   [Depth-1:0] blocks_next;
+  logic   [Depth-1:0] blocks_cut;
+  index_t             confirm_next;
+  logic   [Depth-1:0] confirm_hot_next;
 
   assign placed_count = count_t'($countones(placed));
   assign count_base   = count_now - popped;
-  assign blocks_held  = ready_blocks - count_t'(pop && head_valid && head_entry.block_end);
 
   always_comb begin
     unconfirmed_kept  = '0;
@@ -459,15 +502,17 @@ module dsc_tfill_buffer
     blocks_next       = '0;
     blocks_cut        = '0;
     confirm_next      = '0;
+    confirm_hot_next  = '0;
     for (int j = 0; j < Steps; j++) begin
       if (run_end[j]) begin
         unconfirmed_kept  = unconfirmed_kept | (unconfirmed_now - count_t'(j));
         unconfirmed_grown = unconfirmed_grown | (unconfirmed_now + placed_count - count_t'(j));
         confirm_next      = confirm_next | confirm_step[j];
+        confirm_hot_next  = confirm_hot_next | rotate_up(confirm_hot, j);
       end
       if (retire_end[j]) begin
-        blocks_next = blocks_next | (blocks_held + end_prefix[j]);
-        blocks_cut  = blocks_cut | (blocks_held + end_prefix[j] + count_t'(1));
+        blocks_next = blocks_next | blocks_step[j];
+        blocks_cut  = blocks_cut | {blocks_step[j][Depth-2:0], 1'b1};
       end
     end
   end
@@ -476,12 +521,11 @@ module dsc_tfill_buffer
   // The flag is registered with the count and formed from the count's terms,
   // which tell it from zero without the sum, to keep the count off the
   // encoder's thread pick.
-  count_t ready_next;
-  logic   blocks_left;
+  logic [Depth-1:0] ready_next;
+  logic             blocks_left;
 
   assign ready_next      = full_flush ? blocks_held : (cut_ready ? blocks_cut : blocks_next);
-  assign blocks_left     = (ready_blocks > count_t'(1))
-      || ((ready_blocks == count_t'(1)) && !(pop && head_entry.block_end));
+  assign blocks_left     = ready_blocks[1] || (ready_blocks[0] && !(pop && head_entry.block_end));
   assign head_valid_next = !invalidate
       && (blocks_left || (!full_flush && (cut_ready || ((end_flag & retire_run) != '0))));
 
@@ -492,6 +536,7 @@ module dsc_tfill_buffer
       cut          <= '0;
       head         <= '0;
       confirm      <= '0;
+      confirm_hot  <= Depth'(1);
       tail         <= '0;
       count        <= '0;
       unconfirmed  <= '0;
@@ -509,6 +554,7 @@ module dsc_tfill_buffer
 
       head <= wrap_add(head, popped);
       confirm <= confirm_next;
+      confirm_hot <= confirm_hot_next;
       tail <= group_write ? wrap_add(tail_now, placed_count) : tail_now;
       count <= group_write ? count_base + placed_count : count_base;
       unconfirmed <= group_write ? unconfirmed_grown : unconfirmed_kept;

@@ -24,7 +24,14 @@ module dsc_tfill_chk
     input logic   [NumThreads-1:0]      pop,
     input logic   [NumThreads-1:0][5:0] count,
     input logic   [NumThreads-1:0][5:0] unconfirmed,
-    input logic   [NumThreads-1:0][5:0] ready_blocks,
+    input logic   [NumThreads-1:0][Depth-1:0] ready_blocks,
+    input logic   [NumThreads-1:0][5:0] confirm,
+    input logic   [NumThreads-1:0][Depth-1:0] confirm_hot,
+    input logic   [NumThreads-1:0][CommitWidth-1:0] retire_run,
+    input logic   [NumThreads-1:0][CommitWidth-1:0] end_flag,
+    input logic   [NumThreads-1:0] cut_ready,
+    input logic   [NumThreads-1:0] full_flush,
+    input logic   [NumThreads-1:0] pop_end,
     input logic   [NumThreads-1:0][5:0] squashed,
     input logic   [NumThreads-1:0][5:0] kept,
     input logic   [NumThreads-1:0][5:0] head,
@@ -81,16 +88,46 @@ module dsc_tfill_chk
   // ===========================================================================
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_buffer
+    logic [5:0] blocks;
+    logic [5:0] blocks_held;
+    logic [5:0] blocks_expected;
+
+    assign blocks          = 6'($countones(ready_blocks[t]));
+    assign blocks_held     = blocks - 6'(pop_end[t]);
+    assign blocks_expected = full_flush[t] ? blocks_held
+        : blocks_held + 6'($countones(end_flag[t] & retire_run[t])) + 6'(cut_ready[t]);
+
     a_count :
     assert property (count[t] <= 6'(Depth));
     a_unconfirmed :
     assert property (unconfirmed[t] <= count[t]);
     a_blocks :
-    assert property (ready_blocks[t] <= count[t] - unconfirmed[t]);
+    assert property (blocks <= count[t] - unconfirmed[t]);
     a_pointers :
     assert property (((32'(head[t]) + 32'(count[t])) % Depth) == 32'(tail[t]));
     a_head_valid :
-    assert property (head_valid[t] == (ready_blocks[t] != '0));
+    assert property (head_valid[t] == (blocks != '0));
+
+    // The ready count is a thermometer that follows the sum it stands for.
+    // The sum of the cycle before is held in a register of its own, because
+    // its $past in the Verilator model disagreed with the terms it is formed
+    // from.
+    logic [5:0] expected_q;
+    logic       follow_q;
+
+    always_ff @(posedge clk) begin
+      expected_q <= blocks_expected;
+      follow_q   <= rst_n && !invalidate && trace_en;
+    end
+
+    a_blocks_form :
+    assert property ((ready_blocks[t] & (ready_blocks[t] + 1'b1)) == '0);
+    a_blocks_sum :
+    assert property (follow_q |-> blocks == expected_q);
+
+    // The one-hot confirm pointer marks the entry that the pointer names
+    a_confirm_hot :
+    assert property (confirm_hot[t] == (Depth'(1) << confirm[t]));
 
     // The trimmed run is counted from its first entry
     a_trim_count :
@@ -153,6 +190,13 @@ bind dsc_tfill dsc_tfill_chk #(
     .count({g_buffer[1].u_buffer.count, g_buffer[0].u_buffer.count}),
     .unconfirmed({g_buffer[1].u_buffer.unconfirmed, g_buffer[0].u_buffer.unconfirmed}),
     .ready_blocks({g_buffer[1].u_buffer.ready_blocks, g_buffer[0].u_buffer.ready_blocks}),
+    .confirm({g_buffer[1].u_buffer.confirm, g_buffer[0].u_buffer.confirm}),
+    .confirm_hot({g_buffer[1].u_buffer.confirm_hot, g_buffer[0].u_buffer.confirm_hot}),
+    .retire_run({g_buffer[1].u_buffer.retire_run, g_buffer[0].u_buffer.retire_run}),
+    .end_flag({g_buffer[1].u_buffer.end_flag, g_buffer[0].u_buffer.end_flag}),
+    .cut_ready({g_buffer[1].u_buffer.cut_ready, g_buffer[0].u_buffer.cut_ready}),
+    .full_flush({g_buffer[1].u_buffer.full_flush, g_buffer[0].u_buffer.full_flush}),
+    .pop_end({g_buffer[1].u_buffer.pop_end, g_buffer[0].u_buffer.pop_end}),
     .squashed({g_buffer[1].u_buffer.squashed, g_buffer[0].u_buffer.squashed}),
     .kept({g_buffer[1].u_buffer.kept, g_buffer[0].u_buffer.kept}),
     .head({g_buffer[1].u_buffer.head, g_buffer[0].u_buffer.head}),
