@@ -30,24 +30,29 @@ module dsc_replay
   // Each load port draws from its own eight bits; seven loads of a port can be pending
   localparam int PoolBits = PoisonWidth / NumLoadPorts;
 
-  logic    [PoisonWidth-1:0] busy_q;
-  thread_t [PoisonWidth-1:0] bit_thread_q;
-  age_t    [PoisonWidth-1:0] bit_age_q;
-  poison_t [PoisonWidth-1:0] bit_poison_q;
+  localparam int PoolIndexWidth = $clog2(PoolBits);
 
-  always_comb begin
-    for (int port = 0; port < NumLoadPorts; port++) begin
-      logic [PoolBits-1:0] pool_free;
-      pool_free = ~busy_q[port*PoolBits+:PoolBits];
-      poison_if.bit_ready[port] = |pool_free;
-      poison_if.bit_id[port]    = poison_id_t'(port * PoolBits);
-      for (int i = PoolBits - 1; i >= 0; i--) begin
-        if (pool_free[i]) begin
-          poison_if.bit_id[port] = poison_id_t'(port * PoolBits + i);
-        end
+  typedef logic [PoolBits-1:0] pool_t;
+  typedef logic [PoolIndexWidth-1:0] pool_index_t;
+
+  function automatic pool_index_t lowest_free(pool_t free);
+    lowest_free = '0;
+    for (int i = PoolBits - 1; i >= 0; i--) begin
+      if (free[i]) begin
+        lowest_free = pool_index_t'(i);
       end
     end
-  end
+  endfunction
+
+  logic       [ PoisonWidth-1:0] busy_q;
+  thread_t    [ PoisonWidth-1:0] bit_thread_q;
+  age_t       [ PoisonWidth-1:0] bit_age_q;
+  poison_t    [ PoisonWidth-1:0] bit_poison_q;
+  logic       [NumLoadPorts-1:0] bit_ready_q;
+  poison_id_t [NumLoadPorts-1:0] bit_id_q;
+
+  assign poison_if.bit_ready = bit_ready_q;
+  assign poison_if.bit_id    = bit_id_q;
 
   // ===========================================================================
   // Squash and cancel of loads holding a bit
@@ -131,16 +136,54 @@ module dsc_replay
   // ===========================================================================
 
   // A bit is freed when its outcome acts, or when its load is cancelled or squashed
+  logic [PoisonWidth-1:0] busy_kept;
+
+  assign busy_kept = busy_q & ~resolved_q & ~squashed & ~cancelled;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy_q <= '0;
     end else begin
-      busy_q <= busy_q & ~resolved_q & ~squashed & ~cancelled;
+      busy_q <= busy_kept;
       for (int port = 0; port < NumLoadPorts; port++) begin
         if (poison_if.load_select[port]) begin
           busy_q[poison_if.bit_id[port]] <= 1'b1;
         end
       end
+    end
+  end
+
+  // Each pool's lowest free bit is picked a cycle ahead from the next busy
+  // bits, which keeps the pick off the load select. The pick is made with and
+  // without the bit taken now, and the select only chooses between the two.
+  logic       [NumLoadPorts-1:0] ready_next;
+  poison_id_t [NumLoadPorts-1:0] id_next;
+
+  always_comb begin
+    for (int port = 0; port < NumLoadPorts; port++) begin
+      pool_t free_kept;
+      pool_t free_taken;
+      free_kept  = ~busy_kept[port*PoolBits+:PoolBits];
+      free_taken = free_kept & ~(pool_t'(1) << bit_id_q[port][PoolIndexWidth-1:0]);
+      if (poison_if.load_select[port]) begin
+        ready_next[port] = |free_taken;
+        id_next[port]    = poison_id_t'(port * PoolBits) | poison_id_t'(lowest_free(free_taken));
+      end else begin
+        ready_next[port] = |free_kept;
+        id_next[port]    = poison_id_t'(port * PoolBits) | poison_id_t'(lowest_free(free_kept));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int port = 0; port < NumLoadPorts; port++) begin
+        bit_ready_q[port] <= 1'b1;
+        bit_id_q[port]    <= poison_id_t'(port * PoolBits);
+      end
+    end else begin
+      bit_ready_q <= ready_next;
+      bit_id_q    <= id_next;
     end
   end
 
@@ -174,17 +217,34 @@ module dsc_replay
   // Replay count and demotion
   // ===========================================================================
 
+  // Each thread's cancels are counted from the outcomes of the cycle before
+  // the cancel, one a load port, so the throttle's adder starts at a register.
+  // The bit's thread is the same in both cycles, because a bit stays busy
+  // until its cancel has acted.
+  logic [NumThreads-1:0][1:0] replays_d;
+  logic [NumThreads-1:0][1:0] replays_q;
   logic [NumThreads-1:0][1:0] replays;
 
   always_comb begin
-    replays = '0;
-    for (int b = 0; b < PoisonWidth; b++) begin
-      if (poison_if.cancel[b]) begin
-        replays[bit_thread_q[b]] = replays[bit_thread_q[b]] + 2'd1;
+    replays_d = '0;
+    for (int port = 0; port < NumLoadPorts; port++) begin
+      stage_t last;
+      last = pipe_q[port][LoadOutcomeLat-1];
+      if (last.valid && poison_if.cancel_next[last.bit_id]) begin
+        replays_d[bit_thread_q[last.bit_id]] = replays_d[bit_thread_q[last.bit_id]] + 2'd1;
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      replays_q <= '0;
+    end else begin
+      replays_q <= replays_d;
+    end
+  end
+
+  assign replays          = rst_n ? replays_q : '0;
   assign event_if.replays = replays;
 
   dsc_replay_throttle u_throttle (

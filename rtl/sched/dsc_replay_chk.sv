@@ -15,6 +15,8 @@ module dsc_replay_chk
     input poison_t                                                               cancel,
     input poison_t                                                               miss,
     input logic          [ PoisonWidth-1:0]                                      busy_q,
+    input thread_t       [ PoisonWidth-1:0]                                      bit_thread,
+    input logic          [  NumThreads-1:0][1:0]                                 replays,
     input logic          [ PoisonWidth-1:0]                                      squashed,
     input logic          [ PoisonWidth-1:0]                                      cancelled,
     input logic          [NumLoadPorts-1:0][LoadOutcomeLat-1:0][PoisonIdWidth:0] pipe,
@@ -67,11 +69,49 @@ module dsc_replay_chk
     assert property (@(posedge clk) disable iff (!rst_n) live_load |-> ld_resp_valid[port])
     else $error("load on LD%0d got no outcome five cycles after select", port);
 
+    // The pick registered a cycle ahead is the lowest free bit of the pool
+    localparam int PoolBits = PoisonWidth / NumLoadPorts;
+
+    logic       pool_ready;
+    poison_id_t pool_lowest;
+
+    always_comb begin
+      pool_ready  = 1'b0;
+      pool_lowest = poison_id_t'(port * PoolBits);
+      for (int i = PoolBits - 1; i >= 0; i--) begin
+        if (!busy_q[port*PoolBits+i]) begin
+          pool_ready  = 1'b1;
+          pool_lowest = poison_id_t'(port * PoolBits + i);
+        end
+      end
+    end
+
+    a_pick_lowest :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bit_ready[port] == pool_ready && bit_id[port] == pool_lowest)
+    else $error("LD%0d offers bit %0d, the lowest free bit is %0d", port, bit_id[port], pool_lowest);
+
     a_select_free_bit :
     assert property (@(posedge clk) disable iff (!rst_n)
         load_select[port] |-> bit_ready[port] && !busy_q[bit_id[port]])
     else $error("load on LD%0d took a bit that was not free", port);
   end
+
+  // The replays counted a cycle ahead are the cancels of this cycle by thread
+  logic [NumThreads-1:0][1:0] cancels;
+
+  always_comb begin
+    cancels = '0;
+    for (int b = 0; b < PoisonWidth; b++) begin
+      if (cancel[b]) begin
+        cancels[bit_thread[b]] = cancels[bit_thread[b]] + 2'd1;
+      end
+    end
+  end
+
+  a_replay_count :
+  assert property (@(posedge clk) disable iff (!rst_n) replays == cancels)
+  else $error("replays %0h counted, %0h cancels by thread", replays, cancels);
 
   a_bits_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -147,6 +187,8 @@ bind dsc_replay dsc_replay_chk u_chk (
     .cancel       (poison_if.cancel),
     .miss         (poison_if.miss),
     .busy_q       (busy_q),
+    .bit_thread   (bit_thread_q),
+    .replays      (replays),
     .squashed     (squashed),
     .cancelled    (cancelled),
     .pipe         (pipe_q),
