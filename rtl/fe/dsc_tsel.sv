@@ -23,6 +23,7 @@ module dsc_tsel
 
     dsc_line_if.tsel      line_if,
     dsc_bundle_if.tsel    bundle_if,
+    dsc_rename_if.tsel    rename_if,
     dsc_flush_if.unit     flush_if,
     dsc_resolve_if.early  resolve_if,
     dsc_avail_if.tsel     avail_if,
@@ -35,6 +36,7 @@ module dsc_tsel
   // ===========================================================================
 
   logic [NumThreads-1:0]      redirect;
+  logic [NumThreads-1:0]      checkpointed;
   logic [NumThreads-1:0]      clear;
   logic [NumThreads-1:0]      line_drop;
   logic [NumThreads-1:0]      line_for;
@@ -47,6 +49,7 @@ module dsc_tsel
   // repair cycle 1
   for (genvar t = 0; t < NumThreads; t++) begin : g_port
     assign redirect[t] = resolve_if.early_valid[t] && resolve_if.early_res[t].mispredict;
+    assign checkpointed[t] = resolve_if.early_res[t].ckpt.valid;
     assign clear[t] = flush_if.valid[t] || redirect[t];
     assign line_drop[t] = redirect[t] || (flush_if.valid[t] && flush_if.all[t]);
     assign line_for[t] = line_if.valid && (line_if.thread == thread_t'(t));
@@ -115,27 +118,46 @@ module dsc_tsel
   // Resources
   // ===========================================================================
 
-  logic                          select_valid;
-  thread_t                       pick;
-  logic    [NumThreads-1:0]                  fits;
-  logic    [NumThreads-1:0][BundleWidth-1:0] lanes_fit;
-  logic    [NumThreads-1:0][            7:0] occupancy;
+  logic                                         select_valid;
+  thread_t                                      pick;
+  logic      [ NumThreads-1:0]                  fits;
+  logic      [ NumThreads-1:0][BundleWidth-1:0] lanes_fit;
+  logic      [ NumThreads-1:0][            7:0] occupancy;
+  ckpt_id_t  [ NumThreads-1:0]                  redirect_ckpt;
+  logic      [ NumThreads-1:0][            1:0] redirect_exit;
+  ckpt_ref_t [BundleWidth-1:0]                  dispatch_ckpt;
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_redirect
+    assign redirect_ckpt[t] = resolve_if.early_res[t].ckpt.id;
+    assign redirect_exit[t] = resolve_if.early_res[t].ckpt.exit;
+  end
+
+  for (genvar k = 0; k < BundleWidth; k++) begin : g_dispatch
+    assign dispatch_ckpt[k] = rename_if.lane[k].ckpt;
+  end
 
   dsc_tsel_reserve u_reserve (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cand_need    (cand_need),
-      .cand_lane_need(cand_lane_need),
-      .cand_lanes   (cand_lanes),
-      .select_valid (select_valid),
-      .select_thread(pick),
-      .tail_drop    (flush_if.valid),
-      .squash       (flush_if.valid | rename_hold | redirect),
-      .avail_if     (avail_if),
-      .ctrl_if      (ctrl_if),
-      .fits         (fits),
-      .lanes_fit    (lanes_fit),
-      .occupancy    (occupancy)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cand_need      (cand_need),
+      .cand_lane_need (cand_lane_need),
+      .cand_lanes     (cand_lanes),
+      .select_valid   (select_valid),
+      .select_thread  (pick),
+      .tail_drop      (flush_if.valid),
+      .squash         (flush_if.valid | rename_hold | redirect),
+      .repair         (redirect & checkpointed),
+      .repair_ckpt    (redirect_ckpt),
+      .repair_exit    (redirect_exit),
+      .dispatch_valid (rename_if.valid),
+      .dispatch_thread(rename_if.thread),
+      .dispatch_lanes (rename_if.lane_valid),
+      .dispatch_ckpt  (dispatch_ckpt),
+      .avail_if       (avail_if),
+      .ctrl_if        (ctrl_if),
+      .fits           (fits),
+      .lanes_fit      (lanes_fit),
+      .occupancy      (occupancy)
   );
 
   // ===========================================================================

@@ -23,6 +23,17 @@ module dsc_tsel_reserve
     // Threads whose bundles in R1 to R3 are squashed this cycle
     input logic [NumThreads-1:0] squash,
 
+    // Mispredicts of this cycle that name a checkpoint
+    input logic     [NumThreads-1:0]      repair,
+    input ckpt_id_t [NumThreads-1:0]      repair_ckpt,
+    input logic     [NumThreads-1:0][1:0] repair_exit,
+
+    // Bundle in dispatch
+    input logic                        dispatch_valid,
+    input thread_t                     dispatch_thread,
+    input logic      [BundleWidth-1:0] dispatch_lanes,
+    input ckpt_ref_t [BundleWidth-1:0] dispatch_ckpt,
+
     dsc_avail_if.tsel avail_if,
     dsc_ctrl_if.unit  ctrl_if,
 
@@ -41,6 +52,7 @@ module dsc_tsel_reserve
   localparam int SchedCapFloor = BundleWidth;
 
   typedef logic [7:0] amount_t;
+  typedef logic signed [9:0] budget_t;
 
   typedef struct packed {
     thread_t      thread;
@@ -185,6 +197,97 @@ module dsc_tsel_reserve
   end
 
   // ===========================================================================
+  // ROB rows left by a repair
+  // ===========================================================================
+
+  // Each exit of a checkpoint keeps the thread's ROB rows up to the last lane
+  // naming it, as they stood when that lane's bundle was in D. Rows are taken
+  // in program order and older rows leave only by commit, so the record bounds
+  // the rows up to the branch's row from then on, and the smaller of the
+  // record and the count of the resolution cycle bounds what the squash
+  // leaves.
+  typedef logic [RobRowWidth:0] rows_t;
+
+  rows_t   [    NumThreads-1:0][CkptsPerThread-1:0][TraceExits-1:0] rows_record;
+  logic    [CkptsPerThread-1:0][    TraceExits-1:0]                 named;
+  rows_t   [CkptsPerThread-1:0][    TraceExits-1:0]                 named_rows;
+  rows_t   [   BundleWidth-1:0]                                     lane_rows;
+  amount_t                                                          dispatch_rows;
+  logic    [    NumThreads-1:0]                                     repair_q;
+  amount_t [    NumThreads-1:0]                                     rows_left_q;
+  budget_t [    NumThreads-1:0]                                     pool_left_q;
+
+  always_comb begin
+    for (int k = 0; k < BundleWidth; k++) begin
+      lane_rows[k] = rows_t'(avail_if.rows_used[dispatch_thread])
+          + rows_t'(rows_for(amount_t'(k + 1), avail_if.tail_slots[dispatch_thread]));
+    end
+    dispatch_rows =
+        rows_for(amount_t'($countones(dispatch_lanes)), avail_if.tail_slots[dispatch_thread]);
+    named = '0;
+    named_rows = '0;
+    for (int c = 0; c < CkptsPerThread; c++) begin
+      for (int k = 0; k < BundleWidth; k++) begin
+        if (dispatch_lanes[k] && dispatch_ckpt[k].valid && dispatch_ckpt[k].id == ckpt_id_t'(c))
+        begin
+          named[c][dispatch_ckpt[k].exit] = 1'b1;
+          named_rows[c][dispatch_ckpt[k].exit] = lane_rows[k];
+        end
+      end
+    end
+  end
+
+  // Reset to the largest count, so that an unwritten record bounds nothing
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rows_record <= '1;
+    end else if (dispatch_valid) begin
+      for (int c = 0; c < CkptsPerThread; c++) begin
+        for (int e = 0; e < TraceExits; e++) begin
+          if (named[c][e]) begin
+            rows_record[dispatch_thread][c][e] <= named_rows[c][e];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      repair_q <= '0;
+    end else begin
+      repair_q <= repair;
+    end
+  end
+
+  // The pool left is the pool of the resolution cycle with the thread's rows
+  // beyond the bound added back and the other thread's bundle in D taken out.
+  // The squashed rows are back in the registered pool in cycle 3, before the
+  // bundle picked in repair cycle 1 is in D.
+  for (genvar t = 0; t < NumThreads; t++) begin : g_left
+    localparam int Other = NumThreads - 1 - t;
+
+    rows_t rows_recorded;
+    rows_t rows_held;
+    rows_t rows_left;
+    logic  other_dispatch;
+
+    assign rows_recorded = rows_record[t][repair_ckpt[t]][repair_exit[t]];
+    assign rows_held = rows_t'(avail_if.rows_used[t]);
+    assign rows_left = (rows_recorded < rows_held) ? rows_recorded : rows_held;
+    assign other_dispatch = dispatch_valid && (dispatch_thread == thread_t'(Other));
+
+    always_ff @(posedge clk) begin
+      if (repair[t]) begin
+        rows_left_q[t] <= amount_t'(rows_left);
+        pool_left_q[t] <= budget_t'({2'b0, amount_t'(avail_if.rows_free)})
+            + budget_t'({2'b0, amount_t'(rows_held)}) - budget_t'({2'b0, amount_t'(rows_left)})
+            - (other_dispatch ? budget_t'({2'b0, dispatch_rows}) : '0);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Checks per thread
   // ===========================================================================
 
@@ -193,7 +296,6 @@ module dsc_tsel_reserve
   // either bank. What is left for the candidate is worked out from registered
   // counts first, and every bundle size is checked against it at once, so that
   // only small compares follow the window and the size it settles on.
-  typedef logic signed [9:0] budget_t;
 
   // A bank's room for a thread is BankEntries - own - max(other, BankShare), so
   // a room of ShareRoom or more means the thread holds no more than its share
@@ -392,6 +494,8 @@ module dsc_tsel_reserve
       logic    cap_ok_cut;
       logic    free_ok_open;
       logic    free_ok_cut;
+      logic    repair_cap_ok;
+      logic    repair_free_ok;
       logic    rob_ok;
       logic    sched_ok;
       logic [Needs-1:0] room;
@@ -419,7 +523,18 @@ module dsc_tsel_reserve
       );
       assign free_ok_open = rows_own_open + rows_other <= amount_t'(avail_if.rows_free);
       assign free_ok_cut = rows_own_cut + rows_other <= amount_t'(avail_if.rows_free);
-      assign rob_ok = tail_drop[t] ? (cap_ok_cut && free_ok_cut) : (cap_ok_open && free_ok_open);
+
+      // In repair cycle 1 the cap and the pool are also judged by the bound of
+      // the repair, from registers, and each passes when either judgement does.
+      // The bound takes the tail row as closed, as the flush leaves it.
+      assign repair_cap_ok = repair_q[t] && within_cap(
+          rows_left_q[t] + rows_own_cut, rob_cap, amount_t'(RobCapFloor), amount_t'(RobCapCeiling)
+      );
+      assign repair_free_ok = repair_q[t]
+          && (budget_t'({2'b0, rows_own_cut + rows_other}) <= pool_left_q[t]);
+      assign rob_ok = tail_drop[t]
+          ? ((cap_ok_cut || repair_cap_ok) && (free_ok_cut || repair_free_ok))
+          : ((cap_ok_open || repair_cap_ok) && (free_ok_open || repair_free_ok));
       assign sched_ok = within_cap(
           amount_t'(avail_if.sched_used[t]) + uops, sched_cap, amount_t'(SchedCapFloor), '1
       );

@@ -35,6 +35,13 @@ interface dsc_rename_if;
       output next_fu
   );
 
+  modport tsel(
+      input valid,
+      input thread,
+      input lane_valid,
+      input lane
+  );
+
   modport disp(
       input valid,
       input thread,

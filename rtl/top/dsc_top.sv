@@ -214,6 +214,7 @@ module dsc_top
       .rename_hold    (rename_hold),
       .line_if        (line_link),
       .bundle_if      (bundle_link),
+      .rename_if      (rename_link),
       .flush_if       (flush_link),
       .resolve_if     (resolve_link),
       .avail_if       (avail_link),

@@ -30,6 +30,7 @@ module tb_dsc_tsel;
 
   dsc_line_if    line_if ();
   dsc_bundle_if  bundle_if ();
+  dsc_rename_if  rename_if ();
   dsc_flush_if   flush_if ();
   dsc_resolve_if resolve_if ();
   dsc_avail_if   avail_if ();
@@ -50,6 +51,7 @@ module tb_dsc_tsel;
       .rename_hold    (rename_hold),
       .line_if        (line_if),
       .bundle_if      (bundle_if),
+      .rename_if      (rename_if),
       .flush_if       (flush_if),
       .resolve_if     (resolve_if),
       .avail_if       (avail_if),
@@ -130,6 +132,7 @@ module tb_dsc_tsel;
   int n_share_fit;
   int n_sum_fit;
   int n_prefix;
+  int n_row_bound;
   int n_uops_thread[NumThreads];
   int n_refused[NumThreads];
 
@@ -245,6 +248,22 @@ module tb_dsc_tsel;
     end
   endfunction
 
+  // Bound of the ROB rows that a repair leaves. Each exit of a checkpoint keeps
+  // the thread's held rows, with the rows of the lanes up to the last one naming
+  // it, whenever a bundle naming it is in D. A repair of cycle 0 registers the
+  // smaller of that record and the held rows, and the pool with the rows beyond
+  // that bound added back and the other thread's bundle in D taken out. In
+  // repair cycle 1 the cap and the pool pass by either count. With
+  // no_row_bound set the bound is not used, which only the count of picks that
+  // need it reads.
+  localparam int RecordNone = 2 ** (RobRowWidth + 1) - 1;
+
+  int m_rows_record[NumThreads][CkptsPerThread][TraceExits];
+  bit m_repair_q[NumThreads];
+  int m_rows_left[NumThreads];
+  int m_pool_left[NumThreads];
+  bit no_row_bound;
+
   // The whole bundle must be covered, counting the live bundles in R1 to D
   // and, for tags, the bundle in R1. With with_dead set the squashed bundles
   // count as well, which only the repair case reads.
@@ -252,7 +271,8 @@ module tb_dsc_tsel;
                              bit every_bank = 0);
     int o = 1 - t;
     need_t own, other;
-    int r1_int, r1_fp, rows_own, rows_other, rows_open, tail_own, f0, f1;
+    int r1_int, r1_fp, rows_own, rows_other, rows_open, rows_cut, tail_own, f0, f1;
+    bit bound, cap_bound, pool_bound;
     own = '{default: 0};
     other = '{default: 0};
     r1_int = 0;
@@ -289,11 +309,15 @@ module tb_dsc_tsel;
     rows_own = rows_for(own.uops + n.uops, tail_own);
     rows_other = rows_for(other.uops, int'(avail_if.tail_slots[o]));
     rows_open = rows_for(own.uops + n.uops, int'(avail_if.tail_slots[t]));
-    if (int'(avail_if.rows_used[t]) + rows_own > rob_cap(t)) begin
+    rows_cut = rows_for(own.uops + n.uops, 0);
+    bound = m_repair_q[t] && !no_row_bound;
+    cap_bound = bound && m_rows_left[t] + rows_cut <= rob_cap(t);
+    pool_bound = bound && rows_cut + rows_other <= m_pool_left[t];
+    if (int'(avail_if.rows_used[t]) + rows_own > rob_cap(t) && !cap_bound) begin
       if (int'(avail_if.rows_used[t]) + rows_own <= int'(ctrl_if.rob_cap[t])) n_ceiling++;
       return 0;
     end
-    if (rows_own + rows_other > int'(avail_if.rows_free)) begin
+    if (rows_own + rows_other > int'(avail_if.rows_free) && !pool_bound) begin
       if (rows_open + rows_other <= int'(avail_if.rows_free)) n_tail_cut++;
       return 0;
     end
@@ -341,6 +365,11 @@ module tb_dsc_tsel;
       end
       m_last = 1;
       m_bvalid = 0;
+      for (int t = 0; t < NumThreads; t++) begin
+        m_repair_q[t] = 0;
+        for (int c = 0; c < CkptsPerThread; c++)
+          for (int e = 0; e < TraceExits; e++) m_rows_record[t][c][e] = RecordNone;
+      end
       for (int s = 0; s < 4; s++) m_flight[s].valid = 0;
       if (dec_ready != '0) fail("decode ready during reset");
     end else if (check_en) begin
@@ -473,6 +502,36 @@ module tb_dsc_tsel;
       // counted against each integer bank, pass that bank's room
       if (sel && !fits(pick, need[pick], 0, 0, 1)) n_sum_fit++;
 
+      // A repair pick that only the bound of its ROB rows lets through
+      no_row_bound = 1;
+      if (sel && !fits(pick, need[pick])) n_row_bound++;
+      no_row_bound = 0;
+
+      // Row bound of this cycle's repairs, then the records of the bundle in D
+      for (int t = 0; t < NumThreads; t++) begin
+        automatic int o = 1 - t;
+        automatic int held = int'(avail_if.rows_used[t]);
+        automatic int recorded;
+        automatic int other_rows = 0;
+        m_repair_q[t] = resolve_if.early_valid[t] && resolve_if.early_res[t].mispredict &&
+                        resolve_if.early_res[t].ckpt.valid;
+        if (m_repair_q[t]) begin
+          recorded = m_rows_record[t][resolve_if.early_res[t].ckpt.id][resolve_if.early_res[t].ckpt.exit];
+          m_rows_left[t] = (recorded < held) ? recorded : held;
+          if (rename_if.valid && int'(rename_if.thread) == o)
+            other_rows = rows_for($countones(rename_if.lane_valid), int'(avail_if.tail_slots[o]));
+          m_pool_left[t] = int'(avail_if.rows_free) + held - m_rows_left[t] - other_rows;
+        end
+      end
+      if (rename_if.valid) begin
+        automatic int d = int'(rename_if.thread);
+        for (int k = 0; k < BundleWidth; k++) begin
+          if (rename_if.lane_valid[k] && rename_if.lane[k].ckpt.valid)
+            m_rows_record[d][rename_if.lane[k].ckpt.id][rename_if.lane[k].ckpt.exit] =
+                int'(avail_if.rows_used[d]) + rows_for(k + 1, int'(avail_if.tail_slots[d]));
+        end
+      end
+
       // Step: a flush or the rename hold squashes the thread's bundles in R1 to R3
       for (int s = 0; s < 3; s++) begin
         if (m_flight[s].valid && (flush_if.valid[m_flight[s].thread] || rename_hold[m_flight[s].thread]))
@@ -570,6 +629,7 @@ module tb_dsc_tsel;
   int       resolve_rate = 0;
   int       hold_rate = 0;
   bit       tight = 0;
+  bit       repair_rows = 0;
 
   function automatic tline_t random_line(int count);
     tline_t line;
@@ -657,6 +717,10 @@ module tb_dsc_tsel;
     flush_if.oldest_age = '0;
     resolve_if.early_valid = '0;
     resolve_if.early_res = '0;
+    rename_if.valid = 0;
+    rename_if.thread = 0;
+    rename_if.lane_valid = '0;
+    rename_if.lane = '0;
     ctrl_if.trace_en = 1;
     ctrl_if.thread_en = 2'b11;
     ctrl_if.policy_rr = 0;
@@ -701,6 +765,27 @@ module tb_dsc_tsel;
     end
     rename_hold = {$urandom_range(0, 99) < hold_rate, $urandom_range(0, 99) < hold_rate};
     if (tight && $urandom_range(0, 3) == 0) set_avail($urandom_range(0, 2) == 0);
+
+    // Checkpoints of resolutions and of the bundle in D, few of them so that
+    // records are read, and held rows that move against a short pool
+    if (repair_rows) begin
+      for (int t = 0; t < NumThreads; t++) begin
+        resolve_if.early_res[t].ckpt.valid = $urandom_range(0, 3) != 0;
+        resolve_if.early_res[t].ckpt.id = ckpt_id_t'($urandom_range(0, 3));
+        resolve_if.early_res[t].ckpt.exit = 2'($urandom_range(0, 3));
+        avail_if.rows_used[t] = 6'($urandom_range(2, 24));
+        avail_if.tail_slots[t] = 3'($urandom_range(0, 4));
+      end
+      avail_if.rows_free = 6'($urandom_range(0, 2));
+      rename_if.valid = 1'($urandom_range(0, 1));
+      rename_if.thread = thread_t'($urandom_range(0, 1));
+      rename_if.lane_valid = BundleWidth'((1 << $urandom_range(1, BundleWidth)) - 1);
+      for (int k = 0; k < BundleWidth; k++) begin
+        rename_if.lane[k].ckpt.valid = 1'($urandom_range(0, 1));
+        rename_if.lane[k].ckpt.id = ckpt_id_t'($urandom_range(0, 3));
+        rename_if.lane[k].ckpt.exit = 2'($urandom_range(0, 3));
+      end
+    end
 
     // F2: the line requested last cycle
     line_if.valid = f1_pending;
@@ -990,6 +1075,24 @@ module tb_dsc_tsel;
     end_case();
   endtask
 
+  // A repairing thread whose held rows fill the pool is picked in repair
+  // cycle 1 when the record of its branch's exit leaves room for the bundle
+  task automatic case_repair_rows();
+    int bound_fits;
+    full_lines(2'b01);
+    resolve_rate = 30;
+    set_avail(1);
+    repair_rows = 1;
+    bound_fits = n_row_bound;
+    run(3000);
+    repair_rows = 0;
+    rename_if.valid = 0;
+    resolve_if.early_res = '0;
+    if (n_row_bound == bound_fits) fail("no repair pick that only the bound of its ROB rows let through");
+    $display("repair rows: %0d picks by the bound", n_row_bound - bound_fits);
+    end_case();
+  endtask
+
   // ===========================================================================
   // Main
   // ===========================================================================
@@ -1023,6 +1126,7 @@ module tb_dsc_tsel;
     case_flush_tail();
     case_repair_dead_bundles();
     case_repair_prefix();
+    case_repair_rows();
 
     // Random mixes
     for (int phase = 0; phase < 8; phase++) begin

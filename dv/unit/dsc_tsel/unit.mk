@@ -10,7 +10,7 @@ dsc_tsel_VFLAGS  := --binary --timing --assert --x-initial unique -Wno-fatal -O2
 dsc_tsel_SOURCES := rtl/pkg/dsc_pkg.sv dv/unit/dsc_tb_pkg.sv \
                   rtl/if/dsc_line_if.sv rtl/if/dsc_bundle_if.sv rtl/if/dsc_flush_if.sv \
                   rtl/if/dsc_resolve_if.sv rtl/if/dsc_avail_if.sv rtl/if/dsc_ctrl_if.sv \
-                  rtl/if/dsc_event_if.sv rtl/lib/dsc_clock_gate.sv \
+                  rtl/if/dsc_event_if.sv rtl/if/dsc_rename_if.sv rtl/lib/dsc_clock_gate.sv \
                   rtl/fe/dsc_tsel_queue.sv rtl/fe/dsc_tsel_reserve.sv rtl/fe/dsc_tsel.sv \
                   rtl/fe/dsc_tsel_chk.sv \
                   rtl/fe/dsc_tsel_cover.sv rtl/fe/dsc_tsel_queue_cover.sv \
