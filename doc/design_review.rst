@@ -169,11 +169,13 @@ No.   Failing case                                  Severity  Fix or reason for 
       entered R1 in cycle 5.                                  port and an R1 split between threads, so      the cycle of the kept priority. Top-level
                                                               cycle 3 stays a missed target for that case,  a_repair_bound_second, which the
                                                               listed in the known issues with its figure.   repair-pairs suite fails on.
-23    A single repair's own wrong-path uops hold    High      None yet. A bound of what the squash leaves,  Top-level repair-wrong-path suite (smt2),
-      its bank entries until the squash of cycle              recorded per checkpoint when a bundle         a branch behind a divide chain whose wrong
-      1 and its ROB rows until they return in                 naming it is in D and registered in cycle 0,  path fills banks 0 and 1, which counts such
-      cycle 2, so thread select finds no room for             cut the misses of the walk suites by four     repairs and fails on a miss held by the
-      the first correct-path uop in cycle 1 and               fifths but overfilled a bank in               wrong path. The repair-bound suite fails on
-      the bundle enters R1 in cycle 3 or later.               top-cancel-squash and was taken out. The      any miss, and the repair suites count each
-                                                              miss stays in the known issues.               miss by cause.
+23    A single repair's own wrong-path uops hold    High      Thread select judges a repairing thread's     Top-level repair-wrong-path suite (smt2), a
+      its bank entries until the squash of cycle 1            ROB rows in repair cycle 1 by a record, per   branch behind a divide chain whose wrong
+      and its ROB rows until they return in cycle             checkpoint exit, of the rows held up to the   path fills banks 0 and 1, which counts such
+      2, so thread select finds no room for the               branch, read and registered in cycle 0        repairs and fails on a miss held by the
+      first correct-path uop in cycle 1 and the               (specification, section 5.2). Bank entries    wrong path. The repair-bound suite fails on
+      bundle enters R1 in cycle 3 or later.                   and tags are judged by their counts alone,    any miss, and the repair suites count each
+                                                              so the misses that they and back-end stalls   miss by cause. dsc_tsel unit test
+                                                              cause stay in the known issues by cause.      case_repair_rows against the testbench's
+                                                                                                            model of the bound.
 ====  ============================================  ========  ============================================  ============================================

@@ -479,6 +479,28 @@ the banks hold their entries until the squash of repair cycle 1, while the
 correct-path uops of the first bundle reach the banks only after that squash.
 A decode group is still taken whole.
 
+The ROB rows after the branch's row return to the pool only in cycle 2 of a
+repair (section 8.1), so in repair cycle 1 a repairing thread's ROB rows are
+also judged by a bound of the rows that the squash leaves, when its mispredict
+names a checkpoint. Thread select keeps a record for each exit of each
+checkpoint of each thread. Whenever a bundle with a lane naming that exit is in
+D, the record is set to the rows that the thread holds plus the rows that the
+bundle's lanes up to the last one naming the exit take. Rows are taken in
+program order and older rows leave only by commit, so from that cycle on the
+record is never below the rows held up to and including the branch's row. In
+cycle 0 the record of the resolving exit is read, and the smaller of the record
+and the rows that the thread holds is registered as the bound. The pool of
+cycle 0 is registered beside it, with the thread's rows beyond the bound added
+back and the rows of the other thread's bundle in D taken out. In cycle 1 the
+ROB cap is met when either the rows held or the bound, plus the bundle's rows,
+stay within it, and the pool is met when either the pool or the registered pool
+covers the rows of the bundle and of the other thread's bundles in flight. Both
+bounded judgements take the tail row as closed, as the partial flush leaves it.
+The squashed rows are in the pool's registered count from cycle 3, as the rule
+of section 7.2 asks of an entry counted free in cycle 1, and the bundle reaches
+D in cycle 5. Bank entries, free tags and credits are judged by their counts
+alone.
+
 An AMO, LR or SC is counted against one load credit, one store credit and one
 bank-2 entry. The load credit is a conservative count, because dispatch takes
 only a store credit for such a uop (section 7.1).
@@ -707,13 +729,15 @@ cycle 2. Trace lines requested before cycle 0 and decode groups taken before
 cycle 0 are discarded.
 
 A bundle that a redirected thread has in D in cycle 0 is dispatched and takes
-bank entries until the squash of cycle 1 frees them. When the thread's bank
-room is then short of its whole first bundle, thread select cuts the bundle to
-the prefix that fits (section 5.2), so the first correct-path bundle still
-enters R1 in cycle 2. Only when not even its first uop fits does thread select
-wait a cycle, and the bundle then enters R1 in cycle 3. This misses the repair
-target of section 12, and the miss is listed in the known issues of the
-Dschubba-SMT Verification Plan, section 7, with its figure.
+bank entries until the squash of cycle 1 frees them, and its wrong-path ROB
+rows return to the pool in cycle 2. Thread select judges the thread's ROB rows
+in cycle 1 by the bound of section 5.2, and when the thread's room is then
+short of its whole first bundle, it cuts the bundle to the prefix that fits, so
+the first correct-path bundle still enters R1 in cycle 2. Only when not even
+its first uop fits does thread select wait a cycle, and the bundle then enters
+R1 in cycle 3 or later. This misses the repair target of section 12, and the
+miss is listed in the known issues of the Dschubba-SMT Verification Plan,
+section 7, with its figure.
 
 When both threads resolve mispredicts in the same cycle, both are repaired in
 cycle 1, because maps and heads are kept per thread. The lookup port and R1 take
@@ -1509,5 +1533,7 @@ Power enables, registers and counters           dsc_pm                      rese
 Resets in mid-traffic                           dsc_top                     reset-rst, reset-rst-2, reset-preset
 Registered resolution lanes                     dsc_replay, dsc_rob,        repair (smt2), repair-bound (smt2),
                                                 dsc_ckpt, dsc_tsel          repair-pairs (smt2), cancel-squash
+ROB row bound of a repair's cycle 1             dsc_tsel                    repair (smt2), repair-bound (smt2),
+                                                                            recovery-walk, cancel-squash
 Cancel matched a cycle early, R3 placement      dsc_sched, dsc_disp         replay-random-N, cancel-squash, alu-chain
 ==============================================  ==========================  ==============================================
