@@ -527,7 +527,9 @@ hit puts the line into the thread's queue in the same cycle. On a miss the other
 response fields are zero and the block becomes outstanding. ``treq_ready`` of
 the thread is low in the cycle in which the miss response is shown and stays low
 until the decode lane carrying the block's ``dec_block_end`` is taken. It can
-rise in the next cycle.
+rise in the next cycle. A flush of the thread, full or partial, ends the
+outstanding block, except that a miss shown in the cycle of a partial flush,
+which answers the request taken in the resolution cycle, stays outstanding.
 
 3.2 Fill
 ========
@@ -563,10 +565,14 @@ line that arrives from F2 in that cycle. It is low in a cycle in which thread k
 shows a flush or a mispredict resolution of thread k is presented.
 
 ``dec_enable[k]`` is a power hint. It rises in the cycle after a miss response
-of thread k and falls after ``RegDecodeHyst`` consecutive hits of that thread.
-Its count of consecutive hits saturates at 255. rst_n sets the enable to 1, and
-it is always high in the lite build. A group is taken whenever its ready is
-high, whatever the enable shows.
+of thread k. Its count holds the thread's hit responses since its last miss
+response, saturates at 255, is cleared while the trace path is disabled and is
+kept across flushes. ``RegDecodeHyst`` is compared with the count at each hit
+response, and the enable falls in the cycle after the first hit response that
+brings the count to that value or above. A value of zero stops the enable from
+falling, and an enable that is already low then rises at the next miss
+response. rst_n sets the enable to 1, and it is always high in the lite build.
+A group is taken whenever its ready is high, whatever the enable shows.
 
 3.4 Issue, Poison and Execution
 ===============================
@@ -682,7 +688,7 @@ lane 0. The LSQ releases committed stores on it. A commit group ends before an
 uncompleted or excepting uop, after a serializing uop and after a mispredicted
 branch, which commits without a flush. A conditional branch or an indirect jump
 counts as completed only when its resolution has also arrived, and commits no
-earlier than two cycles after its resolution. At most one trap is reported per
+earlier than three cycles after its resolution. At most one trap is reported per
 cycle, in the cycle in which the
 thread is flushed (``flush_all`` high). Older uops of that thread commit in
 earlier cycles or in the trap cycle.
@@ -691,9 +697,9 @@ Flushes are signalled as the following table shows, with b the mispredicted
 branch's age. After a flush in cycle f the neighborhood must send no
 completion, resolution, load outcome, late wakeup or LSQ report for a squashed
 uop from cycle f+1, and a report for one in cycle f is ignored. A squashed uop
-can still be issued in the resolution cycle and in cycle f of a repair or walk.
-The execution cluster must drop it on the flush port like any other squashed
-uop in flight.
+is issued only before cycle f, as in the resolution cycle of a repair or walk,
+and the execution cluster must drop it on the flush port like any other
+squashed uop in flight.
 
 ============================  =========  =====  ===========  ==================
 Cause                         Cycle      All    Age          Refetch PC
@@ -782,8 +788,9 @@ RegSchedCap0/1  6:0    CAP           RW      48     Scheduler entries a thread m
 RegReplayThr    15:0   THRESHOLD     RW      16     Cancelling outcomes per window
                                                     above which the thread is demoted
 RegReplayWin    15:0   WINDOW        RW      1024   Window length, 0 disables demotion
-RegDecodeHyst   7:0    HITS          RW      4      Consecutive hits before the decode
-                                                    enable falls, 0 keeps it high
+RegDecodeHyst   7:0    HITS          RW      4      Hits since the last miss at which
+                                                    the decode enable falls, 0 stops
+                                                    it from falling (section 3.3)
 ==============  =====  ============  ======  =====  ===================================
 
 A disabled thread is not selected for rename. Its uops already past thread
@@ -813,7 +820,11 @@ the same counter. The latch resets to zero on presetn.
 
 Counters count while rst_n is high and ``FREEZE`` is low, and hold while rst_n
 is low. An event is counted one cycle after it is presented, so a read returns
-it from the second cycle after the event. An event presented in the last cycle
+it from the second cycle after the event. It is counted under the ``FREEZE``
+value of the cycle after it, so the events of the cycle of a write's access
+phase follow the written value. The counters take their reset values at every
+clock edge with presetn low, and an event presented in the last cycle with
+presetn low is counted. An event presented in the last cycle
 before rst_n falls is still counted. A trace request is counted at its lookup,
 one cycle after it is taken, so a request taken in that last cycle is squashed
 by the reset and is not counted. ``CntComparators`` and
@@ -837,7 +848,11 @@ k   Name                  Thr. 0   Thr. 1   Counts, per cycle for its thread
 8   CntRepairs            0x140    0x240    One-cycle repairs started
 9   CntRepairCycles       0x148    0x248    1 per cycle from a repair's resolution up
                                             to the cycle before its first bundle enters
-                                            R1, or until a newer repair of the thread
+                                            R1, or until a newer repair of the thread.
+                                            The resolution cycle and repair cycle 1
+                                            are added together two cycles after the
+                                            resolution, so the resolution cycle lags
+                                            one cycle more
 10  CntWalks              0x150    0x250    Walks, each counted in its cycle 1
 11  CntWalkCycles         0x158    0x258    1 per cycle from a walk's cycle 1 to its
                                             last walk cycle, waiting for the walk

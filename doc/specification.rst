@@ -22,9 +22,10 @@ trace cache of 4,096 uops, so that a hot loop is renamed while the decoder is
 switched off, with map reads only for live-ins and map writes only for
 live-outs. The decode path takes up to four decoded uops a cycle from the
 decoder when no trace is resident. Both paths feed one 6-wide rename pipeline of
-three stages, one dispatch stage, a 96-entry scheduler with nine issue ports and
-a 224-entry ROB. A misprediction at a trace exit is repaired from a checkpoint
-in one cycle, and a load that misses cancels only the uops that depend on it.
+three stages in two cycles, one dispatch stage, a 96-entry scheduler with nine
+issue ports and a 224-entry ROB. A misprediction at a trace exit is repaired
+from a checkpoint in one cycle, and a load that misses cancels only the uops
+that depend on it.
 
 Two builds come from one set of sources. smt2 is the full engine. lite omits the
 trace cache (dsc_tc), the fill unit (dsc_tfill) and their ports, and renames
@@ -83,7 +84,8 @@ Each stage belongs to one unit, as the following table shows. A trace request
 taken in F1 in cycle c delivers its line in F2 in cycle c+1. The line goes into
 the thread's uop queue, or straight into R1 in cycle c+2 when the queue is empty
 and the thread wins select, so the first bundle of a hit is in R1 two cycles
-after its request is taken.
+after its request is taken. R2 and R3 share one cycle, so a bundle in R1 in
+cycle r is dispatched in D in cycle r+2, trace lines and decode groups alike.
 
 =====  =====================  =====================================================
 Stage  Unit                   Work
@@ -339,8 +341,8 @@ The lookup port takes one request a cycle.
 
 On a miss the thread's decode enable is raised from the next cycle, and the
 front end delivers the block through the decode port. The enable falls after
-``RegDecodeHyst`` consecutive hits of that thread. A value of zero keeps the
-enable high.
+``RegDecodeHyst`` hits of that thread since its last miss. A value of zero stops
+the enable from falling.
 
 While the trace-path enable (``RegCtrl`` bit 0) is low, no request is taken,
 no tag or macro is enabled, capture stops and both decode enables stay high.
@@ -446,8 +448,9 @@ follow (section 6.4).
 
 A thread's bundle is selected only when the whole bundle is covered by each of
 the following resources. The thread's bundle in R1 is counted against its free
-tags, and its bundles in R1 to D against the other resources. Bundles squashed
-by a flush or by the rename hold are not counted from the next cycle. The
+tags, and its bundles from R1 to the cycle after D against the other
+resources. Bundles squashed by a flush or by the rename hold are not counted
+from the next cycle. The
 bundles of a thread redirected in cycle 0 of a repair or walk are dropped from
 the counts in that cycle, because all of them are younger than the branch, so
 the wrong path of a repairing thread does not hold back its first correct-path
@@ -497,9 +500,8 @@ ROB cap is met when either the rows held or the bound, plus the bundle's rows,
 stay within it, and the pool is met when either the pool or the registered pool
 covers the rows of the bundle and of the other thread's bundles in flight. Both
 bounded judgements take the tail row as closed, as the partial flush leaves it.
-The squashed rows are in the pool's registered count from cycle 3, as the rule
-of section 7.2 asks of an entry counted free in cycle 1, and the bundle reaches
-D in cycle 5.
+The squashed rows are in the pool's registered count from cycle 3, and the
+bundle reaches D in cycle 4.
 
 The thread's wrong-path entries leave the banks only with the squash of cycle
 1, so its entries of banks 0 and 1 are judged in repair cycle 1 by a bound of
@@ -722,9 +724,10 @@ commit from cycle 2, ends its commit group and commits without a further flush
 gives a full flush in cycle 1, which wins over the partial flush and squashes
 the registered resolution.
 
-A wrong-path uop of the thread that a bank selects in cycle 0 or 1 is issued.
-The execution cluster drops it on the partial flush of cycle 1 and gives it no
-report, as the Dschubba-SMT Interface Specification, section 3.9, requires. A
+A wrong-path uop of the thread reaches the execution cluster only when it was
+issued before cycle 1, as in cycle 0. The cluster drops it on the partial flush
+of cycle 1 and gives it no report, as the Dschubba-SMT Interface Specification,
+section 3.9, requires. A
 wrong-path bundle renamed in R1 in cycle 0 pops tags and can take a checkpoint.
 The repair returns those tags by restoring the heads and frees that checkpoint
 as a younger one. A returned tag is allocated again in R1 in cycle 2 at the
@@ -910,13 +913,13 @@ the rank of each ALU lane among them into the registers that hold the bundle
 ahead of R3, so the split only selects among terms formed from registers. The
 steering relies on the following rule of thread select, so that every bundle
 fits and dispatch never stalls. A bundle selected in cycle T
-reaches R3 in cycle T+3, and thread select checks it against each bank's
+reaches R3 in cycle T+2, and thread select checks it against each bank's
 occupancy of cycle T with every bundle of either thread in R1 to D counted in
 flight (section 5.2). Thread select may count an entry as free in cycle T only
-when the entry has left the bank's registered occupancy by cycle T+2, as the
-entries squashed by a bank in cycle T+1 or earlier have. A repairing thread's
+when the entry has left the bank's registered occupancy by cycle T+1, as the
+entries squashed by a bank in cycle T or earlier have. A repairing thread's
 bundle selected in repair cycle 1 may therefore be checked against the entries
-that survive the squash of that cycle. The registered occupancy of cycle T+2
+that survive the squash of that cycle. The registered occupancy of cycle T+1
 then exceeds that of cycle T by at most the writes of bundles counted in
 flight, and the held lanes are lanes of the same bundles, so each bank's room
 for the thread covers the bundle's lanes fixed to that bank, and the two rooms
@@ -1082,9 +1085,9 @@ answers a reissued load with a hit or a miss after a bounded number of
 conflicts.
 
 A mispredicting resolution presented in cycle 0 squashes the younger uops in
-cycle 1. A squashed uop selected in cycle 0 or 1 is issued and dropped by the
-execution cluster on the flush port. Outcomes of squashed loads presented in
-cycle 0 still drive the masks
+cycle 1. A squashed uop reaches the execution cluster only when it was issued
+before cycle 1, and the cluster drops it on the flush port. Outcomes of
+squashed loads presented in cycle 0 still drive the masks
 in cycle 1, which is harmless. Reports and late wakeups of squashed uops are
 ignored in cycle 1, and the bits of squashed loads are freed in cycle 1. Every
 other flush treats its own cycle as cycle 1.
@@ -1205,12 +1208,13 @@ mispredicted branch. A conditional
 branch or an indirect jump is complete only when both its completion and its
 resolution have arrived.
 
-A completion is visible to commit three cycles after it is presented, and a
-resolution one cycle after. A dispatched uop reaches the head of its thread two
-cycles after its D cycle at the earliest. A commit group chosen in cycle c
+A completion or a resolution is visible to commit two cycles after it is
+presented. A dispatched uop reaches the head of its thread two cycles after
+its D cycle at the earliest. A commit group chosen in cycle c
 appears on the commit and trap ports, on the release to the free lists and on
 the event counters in cycle c+1, so a uop completed in cycle p appears on the
-commit port in p+4 at the earliest. A trap or a serializing commit flushes its
+commit port in p+3 at the earliest, and a conditional branch or an indirect jump
+resolved in cycle r in r+3. A trap or a serializing commit flushes its
 thread in that same cycle c+1. A mispredicted branch commits without a flush,
 because its thread was flushed in cycle 1 of its repair or walk.
 
@@ -1296,10 +1300,12 @@ First cycle after rst_n     Engine state is at reset, with an empty trace cache,
                             credits.
 presetn low                 pready and prdata are zero and no APB transfer
                             completes. Registers and counters take their reset
-                            values at the first clock edge at which presetn is
+                            values at every clock edge at which presetn is
                             sampled low, and the engine works with those values
-                            from the following cycle. The engine is otherwise
-                            unaffected and its traffic continues.
+                            from the cycle after the first such edge. An event
+                            presented in the last cycle with presetn low is
+                            counted. The engine is otherwise unaffected and its
+                            traffic continues.
 First cycle after presetn   pready is high. A transfer in its access phase in
                             this cycle completes against the reset values.
 ==========================  =====================================================

@@ -42,7 +42,7 @@ The following table lists the engine's main figures.
 |--------------------------|----------------------------------------------------|
 | Threads                  | 2, with per-thread maps, free lists, checkpoints   |
 | Trace cache              | 256 lines of 16 uops, 64 sets of 4 ways, 24 macros |
-| Rename                   | 6 uops a cycle, stages R1 to R3                    |
+| Rename and dispatch      | 6 uops a cycle, R2 and R3 in one cycle, so dispatch follows R1 by two cycles, one stage fewer than the requirements' three rename stages and one dispatch stage |
 | Decode path              | 4 uops a cycle                                     |
 | Physical registers       | 256 integer, 192 FP                                |
 | Checkpoints              | 16 per thread                                      |
