@@ -358,7 +358,7 @@ module dsc_pm
   // ===========================================================================
 
   // Raised by a trace miss or with the trace path off, lowered after the
-  // programmed number of consecutive hits of the thread; zero keeps it high
+  // programmed number of consecutive hits of the thread, and never when zero
   logic [NumThreads-1:0]                    decode_q;
   logic [NumThreads-1:0][HitCountWidth-1:0] hits_q;
 
