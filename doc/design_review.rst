@@ -157,7 +157,7 @@ No.   Failing case                                  Severity  Fix or reason for 
 21    The squash list of cycle 1 left out the       Medium    Both are squashed or killed in cycle 1 by     Top-level assertion that no LSQ notice of a
       bundle in D with its LSQ allocation notices,            the partial flush, which the ROB shows in     thread appears in its flush cycle, in every
       and the kill of reserved broadcasts did not             cycle 1 from the registered resolution. A     suite. Top-level cancel-squash suite, which
-      name one reserved by the grant of cycle 1.              wrong-path uop issued in cycle 0 or 1 is      counts mispredicts beside a D-stage bundle
+      name one reserved by the grant of cycle 1.              wrong-path uop issued in cycle 0 is           counts mispredicts beside a D-stage bundle
                                                               dropped by the execution cluster on the       with LSQ notices, and lsq-customer,
                                                               flush port.                                   replay-branch (smt2) and recovery-random-4,
                                                                                                             against Spike.
