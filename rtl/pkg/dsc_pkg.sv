@@ -460,10 +460,14 @@ package dsc_pkg;
     logic      trace;
   } rob_write_t;
 
-  // ROB entry state and payload as held
+  // ROB entry state and payload as held. A register writer that completed on
+  // a late or LSQ lane (late) is done only once its late wakeup (woken) has
+  // also arrived.
   typedef struct packed {
     logic valid;
     logic done;
+    logic late;
+    logic woken;
     logic exception;
     logic mispredict;
     logic resolved;

@@ -17,9 +17,11 @@ module dsc_rob
     dsc_poison_if.listen poison,
     dsc_event_if.rob     events,
 
-    // Completion lanes
-    input logic      [NumCompLanes-1:0] comp_valid,
-    input complete_t [NumCompLanes-1:0] comp,
+    // Completion and late wakeup lanes
+    input logic       [NumCompLanes-1:0] comp_valid,
+    input complete_t  [NumCompLanes-1:0] comp,
+    input logic       [NumLateLanes-1:0] late_valid,
+    input late_wake_t [NumLateLanes-1:0] late,
 
     // Commit, trap and flush
     output logic    [CommitWidth-1:0] commit_valid,
@@ -148,6 +150,9 @@ module dsc_rob
       .comp_valid     (comp_valid),
       .comp           (comp),
       .cancel         (poison.cancel),
+      .late_valid     (late_valid),
+      .late           (late),
+      .row_owner      (row_owner_q),
       .res_take       (res_take),
       .res_mispredict (res_mispredict),
       .res_row        (res_row),
@@ -172,6 +177,7 @@ module dsc_rob
   // Views read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   logic [RobRows-1:0][RobCols-1:0] entry_done;
+  logic [RobRows-1:0][RobCols-1:0] entry_late;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [RobRows-1:0][RobCols-1:0] entry_valid;
 
@@ -180,6 +186,7 @@ module dsc_rob
       for (int c = 0; c < RobCols; c++) begin
         entry_valid[r][c] = state[r][c].valid;
         entry_done[r][c]  = state[r][c].done;
+        entry_late[r][c]  = state[r][c].late;
       end
     end
   end

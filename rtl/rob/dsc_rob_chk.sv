@@ -20,11 +20,15 @@ module dsc_rob_chk
     input logic       [    RobRows-1:0]                  row_alloc,
     input logic       [    RobRows-1:0]                  row_owner,
 
-    // Completion and commit
-    input logic    [NumCompLanes-1:0]                 stage_ok,
-    input logic    [NumCompLanes-1:0][RobIdWidth-1:0] stage_id,
-    input logic    [     RobRows-1:0][   RobCols-1:0] entry_valid,
-    input logic    [     RobRows-1:0][   RobCols-1:0] entry_done,
+    // Completion, late wakeup and commit
+    input logic       [NumCompLanes-1:0]                 stage_ok,
+    input logic       [NumCompLanes-1:0][RobIdWidth-1:0] stage_id,
+    input logic       [NumLateLanes-1:0]                 late_valid,
+    input late_wake_t [NumLateLanes-1:0]                 late,
+    input logic       [     RobRows-1:0][   RobCols-1:0] entry_valid,
+    input logic       [     RobRows-1:0][   RobCols-1:0] entry_done,
+    input logic       [     RobRows-1:0][   RobCols-1:0] entry_late,
+    input commit_t    [ CommitWidth-1:0]                 commit,
     input logic    [  NumThreads-1:0]                 ready,
     input logic    [  NumThreads-1:0]                 pause,
     input logic                                       sel_any,
@@ -101,7 +105,51 @@ module dsc_rob_chk
     assign col = stage_id[l][RobColWidth-1:0];
 
     a_complete_once :
-    assert property (stage_ok[l] |-> entry_valid[row][col] && !entry_done[row][col]);
+    assert property (stage_ok[l] |-> entry_valid[row][col] && !entry_done[row][col]
+        && !entry_late[row][col]);
+  end
+
+  // ===========================================================================
+  // Late results
+  // ===========================================================================
+
+  // A register writer that completed on a late or LSQ lane commits only after
+  // its late wakeup, matched here by the thread and age of its dispatch
+  logic    [RobEntries-1:0] writes_q;
+  logic    [RobEntries-1:0] late_q;
+  logic    [RobEntries-1:0] woken_q;
+  thread_t [RobEntries-1:0] thread_q;
+  age_t    [RobEntries-1:0] age_q;
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < RobEntries; e++) begin
+      for (int k = 0; k < NumLateLanes; k++) begin
+        if (late_valid[k] && entry_valid[e/RobCols][e%RobCols] && late[k].thread == thread_q[e]
+            && late[k].age == age_q[e]) begin
+          woken_q[e] <= 1'b1;
+        end
+      end
+    end
+    for (int l = NumIssuePorts; l < NumCompLanes; l++) begin
+      if (stage_ok[l]) begin
+        late_q[stage_id[l]] <= 1'b1;
+      end
+    end
+    for (int i = 0; i < BundleWidth; i++) begin
+      if (write_ok[i]) begin
+        writes_q[disp_entry[i].rob_id] <= disp_entry[i].dst_tag.valid;
+        late_q[disp_entry[i].rob_id]   <= 1'b0;
+        woken_q[disp_entry[i].rob_id]  <= 1'b0;
+        thread_q[disp_entry[i].rob_id] <= disp_thread;
+        age_q[disp_entry[i].rob_id]    <= disp_entry[i].age;
+      end
+    end
+  end
+
+  for (genvar k = 0; k < CommitWidth; k++) begin : g_late_commit
+    a_late_woken :
+    assert property (commit_valid[k] && writes_q[commit[k].rob_id] && late_q[commit[k].rob_id]
+        |-> woken_q[commit[k].rob_id]);
   end
 
   // ===========================================================================
@@ -258,8 +306,12 @@ bind dsc_rob dsc_rob_chk #(
     .row_owner      (row_owner_q),
     .stage_ok       (stage_ok),
     .stage_id       (stage_rob_id),
+    .late_valid     (late_valid),
+    .late           (late),
     .entry_valid    (entry_valid),
     .entry_done     (entry_done),
+    .entry_late     (entry_late),
+    .commit         (commit),
     .ready          (ready),
     .pause          (walk.pause),
     .sel_any        (sel_any),

@@ -22,6 +22,13 @@ module dsc_rob_entry
     input complete_t [NumCompLanes-1:0] comp,
     input poison_t                      cancel,
 
+    // Late wakeups, the tag unused, and the owner of each row
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic       [NumLateLanes-1:0] late_valid,
+    input late_wake_t [NumLateLanes-1:0] late,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       [     RobRows-1:0] row_owner,
+
     // Accepted resolutions, with the row and column of each branch
     input logic [NumThreads-1:0]              res_take,
     input logic [NumThreads-1:0]              res_mispredict,
@@ -111,6 +118,49 @@ module dsc_rob_entry
   end
 
   // ===========================================================================
+  // Late wakeups, staged one cycle
+  // ===========================================================================
+
+  // A wakeup is matched by thread and age, which name one uop among those
+  // held. It is staged like a completion, so that both reach the entries in
+  // the same cycle after their arrival. A wakeup of a uop squashed in its
+  // arrival cycle meets no valid entry when it is matched.
+  logic    [NumLateLanes-1:0] wake_valid;
+  thread_t [NumLateLanes-1:0] wake_thread;
+  age_t    [NumLateLanes-1:0] wake_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wake_valid <= '0;
+    end else begin
+      wake_valid <= late_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NumLateLanes; k++) begin
+      wake_thread[k] <= late[k].thread;
+      wake_age[k]    <= late[k].age;
+    end
+  end
+
+  logic [RobRows-1:0][RobCols-1:0] wake_hit;
+
+  always_comb begin
+    for (int r = 0; r < RobRows; r++) begin
+      for (int c = 0; c < RobCols; c++) begin
+        logic hit;
+        hit = 1'b0;
+        for (int k = 0; k < NumLateLanes; k++) begin
+          hit = hit || (wake_valid[k] && wake_thread[k] == row_owner[r]
+              && wake_age[k] == payload[r][c].age);
+        end
+        wake_hit[r][c] = hit && state[r][c].valid;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Entries written at dispatch
   // ===========================================================================
 
@@ -151,16 +201,30 @@ module dsc_rob_entry
   always_comb begin
     state_d = state;
 
-    // Completion and resolution
+    // Completion, late wakeup and resolution
     for (int l = 0; l < NumCompLanes; l++) begin
       row_t row;
       col_t col;
       row = row_of(stage_id[l]);
       col = col_of(stage_id[l]);
       if (stage_ok[l]) begin
-        state_d[row][col].done = 1'b1;
+        if (l < NumIssuePorts) begin
+          state_d[row][col].done = 1'b1;
+        end else begin
+          state_d[row][col].late = 1'b1;
+        end
         if (stage_exception[l]) begin
           state_d[row][col].exception = 1'b1;
+        end
+      end
+    end
+    for (int r = 0; r < RobRows; r++) begin
+      for (int c = 0; c < RobCols; c++) begin
+        if (wake_hit[r][c]) begin
+          state_d[r][c].woken = 1'b1;
+        end
+        if (state_d[r][c].late && (state_d[r][c].woken || !payload[r][c].dst_tag.valid)) begin
+          state_d[r][c].done = 1'b1;
         end
       end
     end

@@ -291,6 +291,8 @@ module dsc_top
       .events       (event_link),
       .comp_valid   (comp_valid),
       .comp         (comp),
+      .late_valid   (late_valid),
+      .late         (late),
       .commit_valid (commit_valid),
       .commit_thread(commit_thread),
       .commit       (commit),
