@@ -27,8 +27,10 @@ module tb_dsc_rob;
   dsc_poison_if poison_bus ();
   dsc_event_if event_bus ();
 
-  logic      [NumCompLanes-1:0] comp_valid;
-  complete_t [NumCompLanes-1:0] comp;
+  logic       [NumCompLanes-1:0] comp_valid;
+  complete_t  [NumCompLanes-1:0] comp;
+  logic       [NumLateLanes-1:0] late_valid;
+  late_wake_t [NumLateLanes-1:0] late;
   logic      [ CommitWidth-1:0] commit_valid;
   thread_t                      commit_thread;
   commit_t   [ CommitWidth-1:0] commit;
@@ -52,6 +54,8 @@ module tb_dsc_rob;
       .events       (event_bus.rob),
       .comp_valid   (comp_valid),
       .comp         (comp),
+      .late_valid   (late_valid),
+      .late         (late),
       .commit_valid (commit_valid),
       .commit_thread(commit_thread),
       .commit       (commit),
@@ -99,6 +103,10 @@ module tb_dsc_rob;
     longint                    comp_plan;
     bit                        comp_sent;
     longint                    done_vis;
+    bit                        late_plan;
+    longint                    wake_plan;
+    bit                        wake_sent;
+    longint                    wake_vis;
     bit                        exc_plan;
     bit                        exc;
     cause_t                    cause;
@@ -202,6 +210,9 @@ module tb_dsc_rob;
   int seen_older_in_flush;
   bit seen_invalidate;
   int seen_first_dispatch;
+  int seen_wake_first;
+  int seen_comp_first;
+  int seen_long_wait;
   longint commits_total;
 
   // ===========================================================================
@@ -218,6 +229,7 @@ module tb_dsc_rob;
   int knob_stray;  // percent: completions for squashed uops in the flush cycle
   int knob_walk;  // percent of mispredicts recovered by a walk
   int knob_resolve;  // percent chance a due resolution is presented
+  int knob_miss;  // percent of loads that complete on an LSQ lane
   int cap_rows[NumThreads];
   bit knob_enable[NumThreads];
   int knob_min_lat;
@@ -233,6 +245,8 @@ module tb_dsc_rob;
     bit        mp[BundleWidth];
     bit        rvc[BundleWidth];
     int        latency[BundleWidth];
+    bit        late[BundleWidth];
+    int        wake_delay[BundleWidth];
   } bundle_t;
 
   bundle_t directed_q[$];
@@ -468,6 +482,15 @@ module tb_dsc_rob;
     return u.disp_cycle < cyc && u.comp_sent && u.done_vis <= cyc;
   endfunction
 
+  // A register writer that completes on a late or LSQ lane waits for its wakeup
+  function automatic bit needs_wake(Uop u);
+    return u.late_plan && u.dst_tag.valid;
+  endfunction
+
+  function automatic bit visible_woken(Uop u);
+    return !needs_wake(u) || (u.wake_sent && u.wake_vis <= cyc);
+  endfunction
+
   function automatic bit visible_resolved(Uop u);
     return !u.needs_res || (u.res_sent && u.res_vis <= cyc);
   endfunction
@@ -528,7 +551,7 @@ module tb_dsc_rob;
       ready[k] = 1'b0;
       if (head_live(k) && !skipped[k] && !pending[k] && !flush_all_now[k] && !pause_now[k]) begin
         Uop h = queue_q[k][0];
-        ready[k] = visible_done(h) && (h.exc || visible_resolved(h));
+        ready[k] = visible_done(h) && (h.exc || (visible_woken(h) && visible_resolved(h)));
       end
     end
     if (!ready[0] && !ready[1]) return;
@@ -565,7 +588,7 @@ module tb_dsc_rob;
         event_uop = u;
         break;
       end
-      if (!visible_resolved(u)) break;
+      if (!visible_woken(u) || !visible_resolved(u)) break;
 
       ec.valid[n] = 1'b1;
       ec.lane[n].rob_id = u.rob_id;
@@ -761,7 +784,7 @@ module tb_dsc_rob;
   // ===========================================================================
 
   function automatic Uop make_uop(int t, fu_e fu, op_t op, areg_ref_t dst, bit exc, bit mp, bit rvc,
-                                  int latency);
+                                  int latency, bit late_plan, int wake_delay);
     Uop u = new();
     u.serial = serial_count++;
     u.thread = thread_t'(t);
@@ -777,6 +800,8 @@ module tb_dsc_rob;
     u.dst_tag.tag.fp = dst.areg.fp;
     u.dst_tag.tag.idx = preg_idx_t'($urandom);
     u.comp_plan = cyc + latency;
+    u.late_plan = late_plan;
+    u.wake_plan = cyc + wake_delay;
     u.exc_plan = exc;
     u.cause = cause_t'($urandom);
     u.tval = {$urandom, $urandom};
@@ -815,13 +840,19 @@ module tb_dsc_rob;
       else if (pick < 790) b.fu[i] = FuJal;
       else if (pick < 820) b.fu[i] = FuJalr;
       else if (pick < 900) b.fu[i] = FuFpu;
-      else b.fu[i] = FuMul;
+      else if (pick < 940) b.fu[i] = FuMul;
+      else if (pick < 970) b.fu[i] = FuDiv;
+      else b.fu[i] = FuFdiv;
       b.dst[i].valid = !(b.fu[i] inside {FuStore, FuBr}) && $urandom_range(9) != 0;
-      b.dst[i].areg.fp = (b.fu[i] == FuFpu) && $urandom_range(3) != 0;
+      b.dst[i].areg.fp = (b.fu[i] inside {FuFpu, FuFdiv}) && $urandom_range(3) != 0;
       b.dst[i].areg.num = 5'($urandom_range(b.dst[i].areg.fp ? 31 : 7));
       b.exc[i] = $urandom_range(999) < knob_exception;
       b.mp[i] = $urandom_range(99) < knob_mispredict;
       b.latency[i] = knob_min_lat + $urandom_range(12);
+      b.late[i] = b.fu[i] inside {FuDiv, FuFdiv, FuAmo}
+          || (b.fu[i] == FuLoad && $urandom_range(99) < knob_miss);
+      b.wake_delay[i] = 7 + $urandom_range(30);
+      if (b.late[i]) b.latency[i] += $urandom_range(30);
     end
     return b;
   endfunction
@@ -895,7 +926,8 @@ module tb_dsc_rob;
     rob_bus.thread = thread_t'(t);
     new_count = 0;
     for (int i = 0; i < b.count; i++) begin
-      Uop u = make_uop(t, b.fu[i], b.op[i], b.dst[i], b.exc[i], b.mp[i], b.rvc[i], b.latency[i]);
+      Uop u = make_uop(t, b.fu[i], b.op[i], b.dst[i], b.exc[i], b.mp[i], b.rvc[i], b.latency[i],
+                       b.late[i], b.wake_delay[i]);
       if (tail_col[t] == RobCols) begin
         int r = take_row();
         rob_bus.new_row_valid[new_count] = 1'b1;
@@ -940,6 +972,7 @@ module tb_dsc_rob;
 
   task automatic drive_completions(bit flush_now[NumThreads], bit flush_all_now[NumThreads]);
     int lane = 0;
+    int late_lane = NumIssuePorts;
     poison_t cancel;
     cancel = ($urandom_range(99) < knob_cancel) ? poison_t'($urandom) : '0;
     poison_bus.cancel = cancel;
@@ -966,18 +999,25 @@ module tb_dsc_rob;
         Uop u;
         if (i >= queue_q[k].size()) continue;
         u = queue_q[k][i];
-        if (lane < NumCompLanes && !u.comp_sent && cyc >= u.comp_plan && cyc >= u.disp_cycle + 3
-            && $urandom_range(
+        if ((u.late_plan ? late_lane < NumCompLanes : lane < NumIssuePorts) && !u.comp_sent
+            && cyc >= u.comp_plan && cyc >= u.disp_cycle + 3 && $urandom_range(
                 99
             ) < knob_complete) begin
-          comp_valid[lane] = 1'b1;
-          comp[lane].thread = u.thread;
-          comp[lane].rob_id = u.rob_id;
-          comp[lane].poison = u.poison;
-          comp[lane].exception = u.exc_plan;
-          comp[lane].cause = u.cause;
-          comp[lane].tval = u.tval;
-          lane++;
+          int l;
+          if (u.late_plan) begin
+            l = late_lane;
+            late_lane++;
+          end else begin
+            l = lane;
+            lane++;
+          end
+          comp_valid[l] = 1'b1;
+          comp[l].thread = u.thread;
+          comp[l].rob_id = u.rob_id;
+          comp[l].poison = u.poison;
+          comp[l].exception = u.exc_plan;
+          comp[l].cause = u.cause;
+          comp[l].tval = u.tval;
           if ((u.poison & cancel) != '0) begin
             // Dropped: the uop reissues and reports again without the bit
             u.poison = '0;
@@ -986,6 +1026,46 @@ module tb_dsc_rob;
             u.comp_sent = 1'b1;
             u.done_vis = cyc + 2;
             u.exc = u.exc_plan;
+          end
+        end
+      end
+    end
+  endtask
+
+  // Late wakeups come in either order with their completions. One of a uop
+  // squashed in this cycle is ignored, and none comes for a uop whose
+  // completion a cancel may still drop.
+  task automatic drive_wakes(bit flush_now[NumThreads], bit flush_all_now[NumThreads]);
+    int lane = 0;
+    late_valid = '0;
+    late = '0;
+
+    if ((flush_now[0] || flush_now[1]) && $urandom_range(99) < knob_stray) begin
+      foreach (stray_q[i]) begin
+        if (lane < NumLateLanes && needs_wake(stray_q[i]) && !stray_q[i].wake_sent) begin
+          late_valid[lane] = 1'b1;
+          late[lane] = '{thread: stray_q[i].thread, tag: stray_q[i].dst_tag.tag, age: stray_q[i].age};
+          lane++;
+        end
+      end
+    end
+
+    for (int i = 0; i < 256; i++) begin
+      for (int k = 0; k < NumThreads; k++) begin
+        Uop u;
+        if (i >= queue_q[k].size() || lane >= NumLateLanes) continue;
+        u = queue_q[k][i];
+        if (needs_wake(u) && !u.wake_sent && (u.poison == '0 || u.comp_sent) && cyc >= u.wake_plan
+            && cyc >= u.disp_cycle + 7 && $urandom_range(99) < knob_complete) begin
+          late_valid[lane] = 1'b1;
+          late[lane] = '{thread: u.thread, tag: u.dst_tag.tag, age: u.age};
+          lane++;
+          if (!flush_all_now[k]) begin
+            u.wake_sent = 1'b1;
+            u.wake_vis  = cyc + 2;
+            if (u.comp_sent) seen_comp_first++;
+            else seen_wake_first++;
+            if (u.comp_sent && cyc - u.done_vis >= 100) seen_long_wait++;
           end
         end
       end
@@ -1122,12 +1202,14 @@ module tb_dsc_rob;
       drive_dispatch(flush_now, first_cycle);
       if (first_cycle && rob_bus.valid) seen_first_dispatch++;
       drive_completions(flush_now, flush_all_now);
+      drive_wakes(flush_now, flush_all_now);
       drive_resolutions(flush_now, flush_all_now);
     end else begin
       rob_bus.valid = 1'b0;
       rob_bus.lane_valid = '0;
       rob_bus.new_row_valid = '0;
       comp_valid = '0;
+      late_valid = '0;
       resolve_lane.valid = '0;
       poison_bus.cancel = '0;
     end
@@ -1172,6 +1254,7 @@ module tb_dsc_rob;
     knob_stray      = 0;
     knob_walk       = 0;
     knob_resolve    = 60;
+    knob_miss       = 30;
     knob_min_lat    = 3;
     cap_rows[0]     = RobRows;
     cap_rows[1]     = RobRows;
@@ -1191,6 +1274,8 @@ module tb_dsc_rob;
       b.mp[i] = 1'b0;
       b.rvc[i] = 1'b0;
       b.latency[i] = 3;
+      b.late[i] = 1'b0;
+      b.wake_delay[i] = 7;
     end
     return b;
   endfunction
@@ -1367,6 +1452,31 @@ module tb_dsc_rob;
     end
   endtask
 
+  // A divide and a missed load complete long before their wakeups, and hold
+  // every younger uop of their thread until then
+  task automatic test_late_wait();
+    bundle_t b;
+    int seen_start;
+    test_name = "completion long before the late wakeup";
+    set_defaults();
+    knob_cancel   = 0;
+    knob_complete = 100;
+    seen_start    = seen_long_wait;
+    for (int variant = 0; variant < 4; variant++) begin
+      drain();
+      b = alu_bundle(variant % 2, BundleWidth);
+      b.fu[variant] = (variant < 2) ? FuDiv : FuLoad;
+      b.late[variant] = 1'b1;
+      b.latency[variant] = 3;
+      b.wake_delay[variant] = 300;
+      directed_q.push_back(b);
+      directed_q.push_back(alu_bundle(variant % 2, BundleWidth));
+      directed_q.push_back(alu_bundle(1 - variant % 2, BundleWidth));
+      drain();
+    end
+    if (seen_long_wait - seen_start < 4) fail("completion before a late wakeup not seen");
+  endtask
+
   task automatic test_alternation();
     test_name = "commit alternation";
     set_defaults();
@@ -1420,6 +1530,7 @@ module tb_dsc_rob;
     foreach (seen_trap_at[i]) seen_trap_at[i] = 1'b0;
     reset_cycles = 4;
     comp_valid = '0;
+    late_valid = '0;
     resolve_lane.valid = '0;
     poison_bus.cancel = '0;
     poison_bus.clear = '0;
@@ -1438,6 +1549,7 @@ module tb_dsc_rob;
     test_cut_tail();
     test_older_in_flush();
     test_walk();
+    test_late_wait();
     test_alternation();
     test_full();
 
@@ -1491,16 +1603,24 @@ module tb_dsc_rob;
            ));
     if (!seen_invalidate) fail("invalidate not exercised");
     if (seen_first_dispatch < 5) fail("dispatch in the first cycle after reset not exercised");
+    if (seen_comp_first < 20 || seen_wake_first < 20)
+      fail($sformatf(
+           "late wakeups after completion %0d, before completion %0d",
+           seen_comp_first,
+           seen_wake_first
+           ));
 
     if (errors == 0)
       $display(
-          "PASS tb_dsc_rob (%0d cycles, %0d commits, %0d partial flushes, %0d walks, %0d walk groups, %0d restarts)",
+          "PASS tb_dsc_rob (%0d cycles, %0d commits, %0d partial flushes, %0d walks, %0d walk groups, %0d restarts, %0d late wakeups after completion, %0d before)",
           cyc,
           commits_total,
           seen_partial,
           seen_walks,
           seen_walk_groups,
-          seen_walk_restart
+          seen_walk_restart,
+          seen_comp_first,
+          seen_wake_first
       );
     else $display("FAIL tb_dsc_rob: %0d errors, first in the log above", errors);
     $finish;
