@@ -47,9 +47,11 @@ module tb_rob;
   dsc_poison_if  poison_if ();
   dsc_event_if   event_if ();
 
-  logic      [NumCompLanes-1:0] comp_valid;
-  complete_t [NumCompLanes-1:0] comp;
-  logic      [ CommitWidth-1:0] commit_valid;
+  logic       [NumCompLanes-1:0] comp_valid;
+  complete_t  [NumCompLanes-1:0] comp;
+  logic       [NumLateLanes-1:0] late_valid;
+  late_wake_t [NumLateLanes-1:0] late;
+  logic       [ CommitWidth-1:0] commit_valid;
   thread_t                      commit_thread;
   commit_t   [ CommitWidth-1:0] commit;
   logic                         trap_valid;
@@ -89,6 +91,8 @@ module tb_rob;
       .events       (event_if),
       .comp_valid   (comp_valid),
       .comp         (comp),
+      .late_valid   (late_valid),
+      .late         (late),
       .commit_valid (commit_valid),
       .commit_thread(commit_thread),
       .commit       (commit),
@@ -396,6 +400,29 @@ module tb_rob;
     poison_if.demote = '0;
     comp_valid = '0;
     comp = '0;
+    late_valid = '0;
+    late = '0;
+  endfunction
+
+  // A register writer on a late or LSQ lane gets its late wakeup in the same
+  // cycle, so that it counts as completed there. Once both wakeup lanes are
+  // spoken for, a writer draws from the issue ports' lanes.
+  function automatic int draw_lane(ref bit lane_used[NumCompLanes], Uop u);
+    int writers = 0;
+    int top;
+    int free = 0;
+    int lane;
+    for (int l = NumIssuePorts; l < NumCompLanes; l++) begin
+      if (lane_used[l] && comp_valid[l] && by_rob.exists(int'(comp[l].rob_id))
+          && is_renamed(by_rob[int'(comp[l].rob_id)].e.dst))
+        writers++;
+    end
+    top = (is_renamed(u.e.dst) && writers >= NumLateLanes) ? NumIssuePorts - 1 : NumCompLanes - 1;
+    for (int l = 0; l <= top; l++) if (!lane_used[l]) free++;
+    if (free == 0) return -1;
+    do lane = $urandom_range(0, top); while (lane_used[lane]);
+    lane_used[lane] = 1'b1;
+    return lane;
   endfunction
 
   function automatic fu_e random_fu();
@@ -571,8 +598,11 @@ module tb_rob;
         if (debug) $display("DEBUG  cycle %0d  resolve seq %0d age %0d mispredict %0d target %h", c, u.seq, u.e.age,
                             rs.mispredict, rs.target);
       end
-      do lane = $urandom_range(0, NumCompLanes - 1); while (lane_used[lane]);
-      lane_used[lane] = 1'b1;
+      lane = draw_lane(lane_used, u);
+      if (lane < 0) begin
+        force_later.push_back(u);
+        continue;
+      end
       cp = '0;
       cp.thread = thread_t'(u.thread);
       cp.rob_id = u.e.rob_id;
@@ -620,8 +650,8 @@ module tb_rob;
         r_uops[u.thread] = u;
         if ($urandom_range(0, 1) == 0) continue;
       end
-      do lane = $urandom_range(0, NumCompLanes - 1); while (lane_used[lane]);
-      lane_used[lane] = 1'b1;
+      lane = draw_lane(lane_used, u);
+      if (lane < 0) continue;
       cp = '0;
       cp.thread = thread_t'(u.thread);
       cp.rob_id = u.e.rob_id;
@@ -649,6 +679,22 @@ module tb_rob;
       for (int l = 0; l < NumCompLanes; l++)
         if (comp_valid[l] && comp[l].rob_id == c_uops[i].e.rob_id && comp[l].thread == thread_t'(c_uops[i].thread))
           c_cancelled[i] = (comp[l].poison & cur_cancel) != '0;
+    end
+  endfunction
+
+  // Wakeups of the writers on late and LSQ lanes, none for a dropped one
+  function automatic void stimulus_wake();
+    int k = 0;
+    for (int i = 0; i < c_uops.size(); i++) begin
+      Uop u = c_uops[i];
+      for (int l = NumIssuePorts; l < NumCompLanes; l++) begin
+        if (comp_valid[l] && comp[l].rob_id == u.e.rob_id && is_renamed(u.e.dst) && !c_cancelled[i]
+            && k < NumLateLanes) begin
+          late_valid[k] = 1'b1;
+          late[k] = '{thread: thread_t'(u.thread), tag: u.e.dst_tag.tag, age: u.e.age};
+          k++;
+        end
+      end
     end
   endfunction
 
@@ -1216,6 +1262,7 @@ module tb_rob;
     drive_walk(c);
     predict(c);
     stimulus_complete(c);
+    stimulus_wake();
     stimulus_dispatch(c);
   endfunction
 
@@ -1243,6 +1290,8 @@ module tb_rob;
     rob_if.new_row_valid = 2'($urandom);
     comp_valid = NumCompLanes'($urandom);
     for (int i = 0; i < NumCompLanes; i++) comp[i] = complete_t'({$urandom, $urandom, $urandom});
+    late_valid = NumLateLanes'($urandom);
+    for (int i = 0; i < NumLateLanes; i++) late[i] = late_wake_t'($urandom);
     resolve_lane.valid = 2'($urandom);
   endfunction
 
