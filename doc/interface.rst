@@ -657,8 +657,9 @@ A late wakeup names a destination tag that becomes ready. A dependent can be
 selected from the next cycle. It must come no earlier than t+7 after its uop's
 select. The cluster gives one late wakeup for each divide, FP divide or square
 root, missed load, AMO, LR and SC that writes a register, and none for a
-conflicted load before its reissue. Two lanes must never name the same tag in
-one cycle.
+conflicted load before its reissue. A uop's late wakeup and its completion
+(section 3.5) may come in either order. Two lanes must never name the same tag
+in one cycle.
 
 3.8 LSQ Allocation and Credits
 ==============================
@@ -682,8 +683,10 @@ lane 0. The LSQ releases committed stores on it. A commit group ends before an
 uncompleted or excepting uop, after a serializing uop and after a mispredicted
 branch, which commits without a flush. A conditional branch or an indirect jump
 counts as completed only when its resolution has also arrived, and commits no
-earlier than two cycles after its resolution. At most one trap is reported per
-cycle, in the cycle in which the
+earlier than two cycles after its resolution. Likewise a uop that completes on
+a late or LSQ lane and writes a register counts as completed only when its late
+wakeup has also arrived, and commits no earlier than two cycles after the
+wakeup. At most one trap is reported per cycle, in the cycle in which the
 thread is flushed (``flush_all`` high). Older uops of that thread commit in
 earlier cycles or in the trap cycle.
 

@@ -1203,11 +1203,15 @@ did not commit or trap last goes first. A commit group ends before a uop that
 is not complete or holds an exception, after a serializing uop and after a
 mispredicted branch. A conditional
 branch or an indirect jump is complete only when both its completion and its
-resolution have arrived.
+resolution have arrived. A uop that completes on a late or LSQ lane and writes
+a register is complete only when both its completion and its late wakeup have
+arrived, in either order. Its tag therefore stays allocated until every unit
+has taken the wakeup. The ROB matches a late wakeup to its entry by thread and
+age.
 
-A completion is visible to commit three cycles after it is presented, and a
-resolution one cycle after. A dispatched uop reaches the head of its thread two
-cycles after its D cycle at the earliest. A commit group chosen in cycle c
+A completion or a late wakeup is visible to commit three cycles after it is
+presented, and a resolution one cycle after. A dispatched uop reaches the head
+of its thread two cycles after its D cycle at the earliest. A commit group chosen in cycle c
 appears on the commit and trap ports, on the release to the free lists and on
 the event counters in cycle c+1, so a uop completed in cycle p appears on the
 commit port in p+4 at the earliest. A trap or a serializing commit flushes its
@@ -1432,9 +1436,9 @@ rewritten by the next entry write before it is read, so the bank behaves the
 same.
 
 The ROB part of invariant 2 is checked on ``dsc_rob`` with 4 rows of 4 entries.
-Completions, poison masks and dispatch are free within the rules of the
-Dschubba-SMT Interface Specification, and the resolution and walk lanes are
-held idle, so every flush in this proof is a full one. The proof assumes the
+Completions, late wakeups, poison masks and dispatch are free within the rules
+of the Dschubba-SMT Interface Specification, and the resolution and walk lanes
+are held idle, so every flush in this proof is a full one. The proof assumes the
 following:
 
 * a bundle has contiguous lanes and consecutive ages, fills its thread's tail
@@ -1444,7 +1448,9 @@ following:
   (section 5.2), so at the reduced pool of 4 rows a thread holds 3 at most,
 * a thread does not dispatch in a cycle in which it is flushed,
 * a completion names a held uop of its own thread that has not completed, and
-  two lanes never name one uop.
+  two lanes never name one uop,
+* a late wakeup names a held register writer of its own thread, with its age,
+  that has had no wakeup since its dispatch, and two lanes never name one uop.
 
 The proof checks that every commit lane names a held uop of the committing
 thread, that no held uop of that thread is older unless a lower lane commits
