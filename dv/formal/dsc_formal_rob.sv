@@ -8,7 +8,8 @@ module dsc_formal_rob
     input logic clk,
     input logic rst_n,
 
-    // Dispatch, completion and poison are free within the port rules below
+    // Dispatch, completion, late wakeup and poison are free within the port
+    // rules below
     input logic                                           disp_valid,
     input thread_t                                        disp_thread,
     input logic       [ BundleWidth-1:0]                  lane_valid,
@@ -17,6 +18,8 @@ module dsc_formal_rob
     input logic       [             1:0][RobRowWidth-1:0] new_row,
     input logic       [NumCompLanes-1:0]                  comp_valid,
     input complete_t  [NumCompLanes-1:0]                  comp,
+    input logic       [NumLateLanes-1:0]                  wake_pick,
+    input rob_id_t    [NumLateLanes-1:0]                  wake_id,
     input poison_t                                        clear,
     input poison_t                                        cancel
 );
@@ -44,15 +47,17 @@ module dsc_formal_rob
   dsc_poison_if poison_if ();
   dsc_event_if event_if ();
 
-  logic    [CommitWidth-1:0] commit_valid;
-  thread_t                   commit_thread;
-  commit_t [CommitWidth-1:0] commit;
-  logic                      trap_valid;
-  trap_t                     trap;
-  logic    [ NumThreads-1:0] flush_valid;
-  logic    [ NumThreads-1:0] flush_all;
-  age_t    [ NumThreads-1:0] flush_age;
-  pc_t     [ NumThreads-1:0] flush_pc;
+  logic       [NumLateLanes-1:0] late_valid;
+  late_wake_t [NumLateLanes-1:0] late;
+  logic       [ CommitWidth-1:0] commit_valid;
+  thread_t                       commit_thread;
+  commit_t    [ CommitWidth-1:0] commit;
+  logic                          trap_valid;
+  trap_t                         trap;
+  logic       [  NumThreads-1:0] flush_valid;
+  logic       [  NumThreads-1:0] flush_all;
+  age_t       [  NumThreads-1:0] flush_age;
+  pc_t        [  NumThreads-1:0] flush_pc;
 
   // The resolution and walk lanes are idle, so no partial flush is shown
   assign rob_if.valid           = disp_valid;
@@ -85,6 +90,8 @@ module dsc_formal_rob
       .events       (event_if),
       .comp_valid   (comp_valid),
       .comp         (comp),
+      .late_valid   (late_valid),
+      .late         (late),
       .commit_valid (commit_valid),
       .commit_thread(commit_thread),
       .commit       (commit),
@@ -251,6 +258,63 @@ module dsc_formal_rob
           done_q[entry[i].rob_id]  <= 1'b0;
           owner_q[entry[i].rob_id] <= disp_thread;
         end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Late wakeup rules
+  // ===========================================================================
+
+  // A late wakeup names a held register writer of its thread, with the age
+  // and tag it was written with, that has had none since its write. It comes
+  // in either order with the completion, and two lanes never name one uop.
+  age_t      [RobEntries-1:0] age_q;
+  ptag_ref_t [RobEntries-1:0] dst_q;
+  logic      [RobEntries-1:0] woken_q;
+  logic                       wake_ok;
+
+  always_comb begin
+    wake_ok = 1'b1;
+    for (int k = 0; k < NumLateLanes; k++) begin
+      late_valid[k] = wake_pick[k];
+      late[k]       = '{thread: owner_q[wake_id[k]], tag: dst_q[wake_id[k]].tag, age: age_q[wake_id[k]]};
+      if (wake_pick[k] && (!held_q[wake_id[k]] || !dst_q[wake_id[k]].valid || woken_q[wake_id[k]])) begin
+        wake_ok = 1'b0;
+      end
+      for (int j = 0; j < k; j++) begin
+        if (wake_pick[j] && wake_pick[k] && wake_id[j] == wake_id[k]) begin
+          wake_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  m_wakeup :
+  assume property (@(posedge clk) !rst_n || wake_ok);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      woken_q <= '0;
+    end else begin
+      for (int k = 0; k < NumLateLanes; k++) begin
+        if (wake_pick[k]) begin
+          woken_q[wake_id[k]] <= 1'b1;
+        end
+      end
+      for (int i = 0; i < BundleWidth; i++) begin
+        if (disp_valid && lane_valid[i]) begin
+          woken_q[entry[i].rob_id] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < BundleWidth; i++) begin
+      if (disp_valid && lane_valid[i]) begin
+        age_q[entry[i].rob_id] <= entry[i].age;
+        dst_q[entry[i].rob_id] <= entry[i].dst_tag;
       end
     end
   end

@@ -44,13 +44,15 @@ module dsc_rename_fv
     input logic                                line_start,
     input logic                                line_pair,
 
-    // Pool rows taken at dispatch, completions of the ROB's uops and the
-    // poison masks
+    // Pool rows taken at dispatch, completions and late wakeups of the ROB's
+    // uops and the poison masks
     input logic         [                 1:0][RobRowWidth-1:0] rob_new_row,
     input logic         [    NumCompLanes-1:0] comp_pick,
     input rob_id_t      [    NumCompLanes-1:0] comp_id,
     input logic         [    NumCompLanes-1:0] comp_exception,
     input poison_t      [    NumCompLanes-1:0] comp_poison,
+    input logic         [    NumLateLanes-1:0] wake_pick,
+    input rob_id_t      [    NumLateLanes-1:0] wake_id,
     input poison_t                             poison_clear,
     input poison_t                             poison_cancel
 );
@@ -545,8 +547,10 @@ module dsc_rename_fv
   dsc_poison_if poison_link ();
   dsc_event_if rob_events ();
 
-  logic      [NumCompLanes-1:0] comp_valid;
-  complete_t [NumCompLanes-1:0] comp;
+  logic       [NumCompLanes-1:0] comp_valid;
+  complete_t  [NumCompLanes-1:0] comp;
+  logic       [NumLateLanes-1:0] late_valid;
+  late_wake_t [NumLateLanes-1:0] late;
 
   // A bit is cleared or cancelled, never both
   assign poison_link.clear  = poison_clear;
@@ -569,6 +573,8 @@ module dsc_rename_fv
       .events       (rob_events),
       .comp_valid   (comp_valid),
       .comp         (comp),
+      .late_valid   (late_valid),
+      .late         (late),
       .commit_valid (),
       .commit_thread(),
       .commit       (),
@@ -716,6 +722,7 @@ module dsc_rename_fv
   age_t      [RobEntries-1:0] sent_age_q;
   ckpt_ref_t [RobEntries-1:0] sent_ckpt_q;
   logic      [RobEntries-1:0] sent_branch_q;
+  ptag_ref_t [RobEntries-1:0] sent_dst_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -749,6 +756,7 @@ module dsc_rename_fv
         sent_age_q[rob_link.entry[l].rob_id]    <= rob_link.entry[l].age;
         sent_ckpt_q[rob_link.entry[l].rob_id]   <= rob_link.entry[l].ckpt;
         sent_branch_q[rob_link.entry[l].rob_id] <= rob_link.entry[l].fu inside {FuBr, FuJalr};
+        sent_dst_q[rob_link.entry[l].rob_id]    <= rob_link.entry[l].dst_tag;
       end
     end
   end
@@ -781,6 +789,42 @@ module dsc_rename_fv
         end
         for (int k = 0; k < l; k++) begin
           assume (!(comp_pick[k] && comp_pick[l] && comp_id[k] == comp_id[l]));
+        end
+      end
+    end
+  end
+
+  // A late wakeup names a held register writer of its thread that has had
+  // none since its write, in either order with its completion, and two lanes
+  // never name one uop
+  logic [RobEntries-1:0] woken_q;
+
+  always_comb begin
+    for (int k = 0; k < NumLateLanes; k++) begin
+      late_valid[k] = wake_pick[k];
+      late[k]       = '{thread: sent_thread_q[wake_id[k]], tag: sent_dst_q[wake_id[k]].tag,
+                        age: sent_age_q[wake_id[k]]};
+      if (rst_n && wake_pick[k]) begin
+        assume (sent_held_q[wake_id[k]] && sent_dst_q[wake_id[k]].valid && !woken_q[wake_id[k]]);
+      end
+      for (int j = 0; j < k; j++) begin
+        assume (!(wake_pick[j] && wake_pick[k] && wake_id[j] == wake_id[k]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      woken_q <= '0;
+    end else begin
+      for (int k = 0; k < NumLateLanes; k++) begin
+        if (wake_pick[k]) begin
+          woken_q[wake_id[k]] <= 1'b1;
+        end
+      end
+      for (int l = 0; l < BundleWidth; l++) begin
+        if (rob_link.lane_valid[l]) begin
+          woken_q[rob_link.entry[l].rob_id] <= 1'b0;
         end
       end
     end
