@@ -87,7 +87,8 @@ dsc_replay       Poison bit allocation and clear, resolution filter, replay
                  outcome (counted, the run fails without one)
 dsc_rob          Traps at every position of a commit group, release bypass,
                  serializing flush, partial flush at repair, walks, full ROB with
-                 partial rows, alternation, rst_n in mid-traffic
+                 partial rows, alternation, rst_n in mid-traffic, a completion
+                 300 cycles before its late wakeup
 dsc_pm           Reset value and access of every register, counters and the
                  high-word latch, engine-wide counters in thread 0's block,
                  caps below occupancy, presetn alone and rst_n alone with an
@@ -1258,6 +1259,9 @@ that come from outside the two units, with these rules:
 * a completion on any of the 13 lanes names a held uop of its thread that has
   not completed since its write, with or without an exception, and two lanes
   never name one uop,
+* a late wakeup names a held register writer of its thread that has had none
+  since its write, with the age and tag it was dispatched with, before or after
+  its completion, and two lanes never name one uop,
 * the poison of each completion is free, and so are both poison masks, but no
   bit is cleared and cancelled in one cycle, so a completion that meets the
   cancel mask is dropped and can come again,
