@@ -32,6 +32,16 @@ bool port_takes(unsigned port, Fu fu) {
 
 uint64_t size_mask(unsigned size) { return size >= 8 ? ~0ull : ((1ull << (8 * size)) - 1); }
 
+// A wakeup held past its completion waits here until the completion is presented
+constexpr uint64_t WakeParked = UINT64_MAX;
+constexpr uint64_t WakeHoldMin = 20;
+constexpr uint64_t WakeHoldMax = 400;
+
+const char *port_name(unsigned port) {
+  static const char *const names[] = {"I0", "I1", "I2", "I3", "LD0", "LD1", "ST", "FP0", "FP1"};
+  return port < 9 ? names[port] : "?";
+}
+
 }  // namespace
 
 // ---------------------------------------------------------------------------
@@ -82,16 +92,15 @@ void Neighborhood::drive_cluster(PinsIn &in) {
   // late wakeups, then late and LSQ completions, oldest due first
   // A late result is in the register file before its uop can complete
   auto pick = [&](std::vector<Report> &queue, int lanes, auto &&present) {
+    queue.erase(std::remove_if(queue.begin(), queue.end(), [](const Report &r) { return !r.exec->live; }),
+                queue.end());
     std::sort(queue.begin(), queue.end(), [](const Report &a, const Report &b) { return a.cycle < b.cycle; });
     int used = 0;
     for (auto it = queue.begin(); it != queue.end() && used < lanes;) {
-      if (!it->exec->live) {
-        it = queue.erase(it);
-        continue;
-      }
       if (it->cycle > cycle_) break;
-      bool waits = &queue != &late_wakes_ && it->exec->writes && !it->exec->woken;
-      if (waits || (jitter && coin(random_) < 100 * options_.stall)) {
+      bool waits = &queue != &late_wakes_ && it->exec->writes && !it->exec->woken && !it->exec->wake_last;
+      bool same_tag = &queue == &late_wakes_ && used > 0 && in.late[0].tag == it->exec->issue.dst_tag.tag;
+      if (waits || same_tag || (jitter && coin(random_) < 100 * options_.stall)) {
         ++it;
         continue;
       }
@@ -104,22 +113,40 @@ void Neighborhood::drive_cluster(PinsIn &in) {
     in.late_valid[lane] = true;
     in.late[lane] = LateWake{e->issue.thread, e->issue.dst_tag.tag, e->issue.age};
     unsigned index = e->issue.dst_tag.tag.index();
-    prf_[index] = e->value;
-    prf_written_[index] = cycle_;
+    if (e->wake_last) {
+      // The value went to the register file with the completion, and the
+      // tag may have been released and written again since.
+      bool reused = tag_owner_[index] != 0 && tag_owner_[index] != e->uop->serial;
+      if (e->uop->committed) late_stats_.after_commit++;
+      if (reused) late_stats_.after_reuse++;
+      if (!reused) prf_written_[index] = cycle_;
+    } else {
+      prf_[index] = e->value;
+      prf_written_[index] = cycle_;
+    }
     e->uop->value_written = true;
     e->woken = true;
+    last_wake_[index] = e;
+    last_wake_cycle_[index] = cycle_;
     report_done(e);
   });
-  pick(late_completions_, NumLateLanes, [&](int lane, const ExecPtr &e) {
-    in.comp_valid[LaneLate0 + lane] = true;
-    in.comp[LaneLate0 + lane] = completion(e);
+  auto late_completion = [&](unsigned lane, const ExecPtr &e) {
+    in.comp_valid[lane] = true;
+    in.comp[lane] = completion(e);
+    e->completion_cycle = cycle_;
+    e->completion_lane = lane;
+    if (e->wake_last && e->writes && !e->woken) {
+      prf_[e->issue.dst_tag.tag.index()] = e->value;
+      std::uniform_int_distribution<uint64_t> hold(WakeHoldMin, WakeHoldMax);
+      for (Report &r : late_wakes_) {
+        if (r.exec == e) r.cycle = cycle_ + hold(random_);
+      }
+      late_stats_.completed_first++;
+    }
     report_done(e);
-  });
-  pick(lsq_completions_, 2, [&](int lane, const ExecPtr &e) {
-    in.comp_valid[LaneLsq0 + lane] = true;
-    in.comp[LaneLsq0 + lane] = completion(e);
-    report_done(e);
-  });
+  };
+  pick(late_completions_, NumLateLanes, [&](int lane, const ExecPtr &e) { late_completion(LaneLate0 + lane, e); });
+  pick(lsq_completions_, 2, [&](int lane, const ExecPtr &e) { late_completion(LaneLsq0 + lane, e); });
 
   // load outcomes, exactly five cycles after select
   for (int k = 0; k < NumLoadPorts; k++) {
@@ -436,6 +463,12 @@ void Neighborhood::schedule_reports(const ExecPtr &e) {
   auto broadcast = [&](uint64_t when) {
     if (e->writes) prf_writes_.push_back(PrfWrite{when, index, e->value, e});
   };
+  auto late_wake = [&](uint64_t when) {
+    std::bernoulli_distribution first(options_.complete_before_wake);
+    e->wake_last = options_.complete_before_wake > 0.0 && first(random_);
+    late_wakes_.push_back(Report{e->wake_last ? WakeParked : when, e});
+    e->reports++;
+  };
 
   switch (fu) {
     case Fu::Mul:
@@ -457,10 +490,7 @@ void Neighborhood::schedule_reports(const ExecPtr &e) {
         fixed(e->port, t + CompLatLoad);
       } else if (e->outcome == LoadMiss) {
         uint64_t fill = t + lsq_.miss_latency();
-        if (e->writes) {
-          late_wakes_.push_back(Report{fill, e});
-          e->reports++;
-        }
+        if (e->writes) late_wake(fill);
         lsq_completions_.push_back(Report{fill, e});
         e->reports++;
       }
@@ -476,10 +506,7 @@ void Neighborhood::schedule_reports(const ExecPtr &e) {
     case Fu::Amo: {
       uint64_t wake = t + LateWakeMinLat + extra(random_);
       if (fu != Fu::Amo) wake = std::max<uint64_t>(wake, t + options_.divide_latency);
-      if (e->writes) {
-        late_wakes_.push_back(Report{wake, e});
-        e->reports++;
-      }
+      if (e->writes) late_wake(wake);
       auto &queue = fu == Fu::Amo ? lsq_completions_ : late_completions_;
       queue.push_back(Report{wake, e});
       e->reports++;
@@ -561,6 +588,55 @@ bool Neighborhood::clean_path(const ThreadState &t, const DynPtr &u) const {
     if (x->stale || !x->path.correct) return false;
   }
   return true;
+}
+
+// ---------------------------------------------------------------------------
+// Late wakeups held past their completion
+// ---------------------------------------------------------------------------
+
+// The committed map names the tag, so a wakeup still due for it is that of
+// its committed writer
+bool Neighborhood::late_wake_pending(unsigned thread, const Ptag &tag) const {
+  for (const Report &r : late_wakes_) {
+    const ExecPtr &e = r.exec;
+    if (e->live && !e->woken && e->issue.thread == thread && e->issue.dst_tag.tag == tag && e->uop->committed) {
+      return true;
+    }
+  }
+  return false;
+}
+
+std::string Neighborhood::late_wake_note(const PtagRef &tag) const {
+  if (!tag.valid) return "";
+  unsigned index = tag.tag.index();
+  const ExecPtr &e = last_wake_[index];
+  if (!e) return "";
+  char text[512];
+  int n = std::snprintf(text, sizeof(text),
+                        "; tag %c%u was last made ready by the late wakeup in cycle %" PRIu64
+                        " (thread %u, age %u) of %s, issued in cycle %" PRIu64 " on %s",
+                        tag.tag.fp ? 'f' : 'i', tag.tag.idx, last_wake_cycle_[index], e->issue.thread,
+                        e->issue.age, uop_text(e->uop).c_str(), e->select, port_name(e->port));
+  if (e->completion_cycle && n > 0 && static_cast<size_t>(n) < sizeof(text)) {
+    n += std::snprintf(text + n, sizeof(text) - n, ", completed in cycle %" PRIu64 " on lane %u", e->completion_cycle,
+                       e->completion_lane);
+  }
+  if (e->uop->committed && n > 0 && static_cast<size_t>(n) < sizeof(text)) {
+    std::snprintf(text + n, sizeof(text) - n, ", committed in cycle %" PRIu64, e->uop->commit_cycle);
+  }
+  return text;
+}
+
+void Neighborhood::report_late_wakes() {
+  if (options_.complete_before_wake <= 0.0) return;
+  std::printf("Late results completed before their wakeup: %" PRIu64 ", wakeups after their uop's commit %" PRIu64
+              ", after the tag's next writer issued %" PRIu64 "\n",
+              late_stats_.completed_first, late_stats_.after_commit, late_stats_.after_reuse);
+  Check &c = check("late results completed before their wakeup");
+  if (late_stats_.completed_first == 0) {
+    c.failed = true;
+    std::printf("ERROR no late result was completed before its wakeup\n");
+  }
 }
 
 void Neighborhood::drop_exec_of(const DynPtr &u) {

@@ -42,6 +42,8 @@ const char *usage_text() {
          "  --reset-cycles N     length of each mid-run reset (default 4)\n"
          "  --decode-delay N     cycles from a miss to the first decode group (default 2)\n"
          "  --divide-latency N   cycles from a divide's select to its result, at least 7\n"
+         "  --complete-before-wake P  complete a late or LSQ-lane result before its late wakeup with\n"
+         "                       probability P, and hold the wakeup 20 to 400 cycles past the completion\n"
          "  --measure-from N     clear the counters at cycle N\n"
          "  --measure-cycles N   freeze the counters N cycles later\n"
          "  --rob-cap0 N         ROB cap of thread 0 in rows, written at the start\n"
@@ -128,6 +130,7 @@ bool parse_options(int argc, char **argv, Options &o, std::string &message) {
       else if (a == "--reset-cycles") o.reset_cycles = std::stoul(value("--reset-cycles"));
       else if (a == "--decode-delay") o.decode_delay = std::stoul(value("--decode-delay"));
       else if (a == "--divide-latency") o.divide_latency = std::stoul(value("--divide-latency"));
+      else if (a == "--complete-before-wake") o.complete_before_wake = std::stod(value("--complete-before-wake"));
       else if (a == "--measure-from") o.measure_from = std::stoull(value("--measure-from"));
       else if (a == "--measure-cycles") o.measure_cycles = std::stoull(value("--measure-cycles"));
       else if (a == "--rob-cap0") o.rob_cap0 = std::stoul(value("--rob-cap0"));
@@ -166,7 +169,8 @@ bool parse_options(int argc, char **argv, Options &o, std::string &message) {
   }
   auto rate = [](double p) { return p >= 0.0 && p <= 1.0; };
   resolve_load_rates(o);
-  bool rates = rate(o.mispredict) && rate(o.l1miss) && rate(o.stall) && rate(o.bank_conflict);
+  bool rates = rate(o.mispredict) && rate(o.l1miss) && rate(o.stall) && rate(o.bank_conflict) &&
+               rate(o.complete_before_wake);
   for (double miss : o.l1miss_thread) rates &= rate(miss) && rate(miss + o.bank_conflict);
   if (!rates) {
     message = "rates lie between 0 and 1, and a miss and a conflict rate together too";
@@ -741,6 +745,7 @@ int Neighborhood::run() {
     report_counters();
     report_replays();
     report_checker_events();
+    report_late_wakes();
   }
 
   // Thread results

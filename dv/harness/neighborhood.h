@@ -68,6 +68,7 @@ struct Options {
   uint64_t expect_commits1 = 0;
   double expect_comparators = 0.0;
   unsigned divide_latency = 0;
+  double complete_before_wake = 0.0;
   bool expect_shadow_dispatch = false;
   bool expect_shadow_broadcast = false;
   bool expect_replay_branch = false;
@@ -158,6 +159,8 @@ struct DynUop {
   unsigned redirect_generation = 0;
   bool repaired = false;
   bool value_written = false;
+  bool committed = false;
+  uint64_t commit_cycle = 0;
 
   // scheduler occupancy as the ports show it
   bool dispatch_seen = false;
@@ -177,6 +180,12 @@ struct Exec {
   bool finished = false;
   bool woken = false;
   unsigned reports = 0;
+
+  // a late result completed ahead of its wakeup, which waits past it
+  bool wake_last = false;
+  uint64_t completion_cycle = 0;
+  unsigned completion_lane = 0;
+
   LoadOutcome outcome = LoadHit;
   bool outcome_presented = false;
   uint32_t shadow_bits = 0;
@@ -336,6 +345,9 @@ class Neighborhood {
   void schedule_reports(const ExecPtr &exec);
   void drop_exec_of(const DynPtr &uop);
   bool clean_path(const ThreadState &t, const DynPtr &uop) const;
+  bool late_wake_pending(unsigned thread, const Ptag &tag) const;
+  std::string late_wake_note(const PtagRef &tag) const;
+  void report_late_wakes();
 
   // load replay
   void replay_issue(const ExecPtr &exec);
@@ -393,6 +405,7 @@ class Neighborhood {
   void apb_write(uint32_t address, uint32_t data);
   uint64_t read_counter(unsigned thread, unsigned index);
   void report_counters();
+
 
   // measurement window and scheduler occupancy, seen at the ports
   void open_window();
@@ -494,6 +507,16 @@ class Neighborhood {
   std::vector<ExecPtr> executing_;
   std::array<ExecPtr, NumThreads> presented_resolution_{};
   std::vector<ExecPtr> presented_completions_;
+
+  // late wakeups held past their uop's completion
+  struct LateWakeStats {
+    uint64_t completed_first = 0;
+    uint64_t after_commit = 0;
+    uint64_t after_reuse = 0;
+  };
+  LateWakeStats late_stats_;
+  std::array<ExecPtr, NumTags> last_wake_{};
+  std::array<uint64_t, NumTags> last_wake_cycle_{};
 
   // load-store queue and poison bits
   struct PoisonBit {

@@ -92,17 +92,22 @@ void Neighborhood::check_sources(ThreadState &t, const DynPtr &u, const Issue &s
     Ptag expected;
     if (producer) {
       if (!producer->dst_known) {
-        fail(t.thread, "%s source %s selected before its producer %s issued", uop_text(u).c_str(),
-             reg_name(src, name), uop_text(producer).c_str());
+        fail(t.thread, "%s source %s (tag %c%u) selected before its producer %s issued%s", uop_text(u).c_str(),
+             reg_name(src, name), s.src_tag[i].tag.fp ? 'f' : 'i', s.src_tag[i].tag.idx, uop_text(producer).c_str(),
+             late_wake_note(s.src_tag[i]).c_str());
         continue;
       }
       expected = producer->dst_tag.tag;
       if (!producer->value_written) {
-        fail(t.thread, "%s source %s selected before the broadcast of its producer %s", uop_text(u).c_str(),
-             reg_name(src, name), uop_text(producer).c_str());
+        fail(t.thread, "%s source %s selected before the broadcast of its producer %s%s", uop_text(u).c_str(),
+             reg_name(src, name), uop_text(producer).c_str(), late_wake_note(s.src_tag[i]).c_str());
       }
     } else {
       expected = t.arch_map[map_index(src)];
+      if (late_wake_pending(t.thread, expected)) {
+        fail(t.thread, "%s source %s selected before the late wakeup of its committed producer (tag %c%u)",
+             uop_text(u).c_str(), reg_name(src, name), expected.fp ? 'f' : 'i', expected.idx);
+      }
     }
     const PtagRef &got = s.src_tag[i];
     if (!got.valid || got.tag != expected) {
@@ -346,6 +351,8 @@ void Neighborhood::commit_one(ThreadState &t, const CommitLane &lane) {
   }
 
   recovery_commit(t, u);
+  u->committed = true;
+  u->commit_cycle = cycle_;
   t.commits++;
   t.last_commit_cycle = cycle_;
   t.oracle.pop_front();

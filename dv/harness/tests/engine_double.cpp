@@ -149,11 +149,17 @@ void EngineDouble::rename(unsigned t, const Uop &u, unsigned fetch_id, bool trac
     e.issue.dst_tag = PtagRef{true, Ptag{u.dst.fp, idx}};
     s.map[map_index(u.dst)] = e.issue.dst_tag.tag;
     ready_[e.issue.dst_tag.tag.index()] = false;
+    e.late = u.fu == Fu::Div || u.fu == Fu::Fdiv || u.fu == Fu::Amo;
   }
   s.rob.push_back(e);
   bool counting = !(regs_[1] & DSC_COUNT_CTRL_FREEZE);
   if (counting) counters_[t][DSC_CNT_RENAMED]++;
   if (counting && trace) counters_[t][DSC_CNT_TRACE_RENAMED]++;
+}
+
+// A uop with a late result commits once its wakeup has also arrived
+bool EngineDouble::done(const Entry &e) const {
+  return e.completed && (!e.late || e.woken || e.exception || fault_ == Fault::CommitBeforeWake);
 }
 
 bool EngineDouble::sources_ready(const Entry &e) const {
@@ -201,7 +207,7 @@ void EngineDouble::sample(PinsOut &out) {
   for (unsigned n = 0; n < NumThreads; n++) {
     unsigned t = (commit_turn_ + n) % NumThreads;
     Thread &s = threads_[t];
-    if (s.rob.empty() || !s.rob.front().completed) continue;
+    if (s.rob.empty() || !done(s.rob.front())) continue;
     if (s.rob.front().exception) {
       const Entry &e = s.rob.front();
       out.trap_valid = true;
@@ -212,7 +218,7 @@ void EngineDouble::sample(PinsOut &out) {
     }
     unsigned lanes = 0;
     for (const Entry &e : s.rob) {
-      if (lanes == CommitWidth || !e.completed || e.exception) break;
+      if (lanes == CommitWidth || !done(e) || e.exception) break;
       if (resolves(e.issue.uop.fu) && !e.resolved) break;
       CommitLane &c = out.commit[lanes];
       c.rob_id = e.issue.rob_id;
@@ -439,6 +445,9 @@ void EngineDouble::clock_edge() {
     unsigned index = in_.late[lane].tag.index();
     ready_[index] = true;
     ready_cycle_[index] = cycle_;
+    for (Entry &e : threads_[in_.late[lane].thread].rob) {
+      if (e.issue.dst_tag.tag == in_.late[lane].tag && e.issue.age == in_.late[lane].age) e.woken = true;
+    }
   }
   for (unsigned t = 0; t < NumThreads; t++) {
     threads_[t].loads -= std::min(threads_[t].loads, in_.load_credit_return[t]);

@@ -19,7 +19,7 @@ namespace dsc {
 // harness catches them.
 class EngineDouble : public Engine {
  public:
-  enum class Fault { None, StaleSource, EarlyIssue, WrongTag };
+  enum class Fault { None, StaleSource, EarlyIssue, WrongTag, CommitBeforeWake };
 
   explicit EngineDouble(bool trace_ports, Fault fault = Fault::None) : trace_ports_(trace_ports), fault_(fault) {}
 
@@ -45,6 +45,8 @@ class EngineDouble : public Engine {
     bool block_start = false;
     bool block_end = false;
     bool allocated = false;
+    bool late = false;
+    bool woken = false;
   };
 
   struct StoredTrace {
@@ -79,6 +81,7 @@ class EngineDouble : public Engine {
 
   void reset();
   void flush_thread(unsigned t);
+  bool done(const Entry &e) const;
   bool sources_ready(const Entry &e) const;
   void rename(unsigned t, const Uop &u, unsigned fetch_id, bool trace, bool start, bool end);
   void capture(unsigned t, const Entry &e);

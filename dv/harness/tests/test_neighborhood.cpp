@@ -75,6 +75,18 @@ int main(int argc, char **argv) {
        [](Options &) {}},
       {"planted foreign destination tag is caught", "qsort", "sha", true, EngineDouble::Fault::WrongTag, false,
        [](Options &) {}},
+      {"late wakeups held past the completion", "latemix", "qsort", true, EngineDouble::Fault::None, true,
+       [](Options &o) {
+         o.spike = true;
+         o.mispredict = 0.04;
+         o.complete_before_wake = 0.5;
+       }},
+      {"planted commit before the late wakeup is caught", "latemix", "qsort", true,
+       EngineDouble::Fault::CommitBeforeWake, false,
+       [](Options &o) {
+         o.spike = true;
+         o.complete_before_wake = 0.5;
+       }},
   };
 
   int passed = 0;

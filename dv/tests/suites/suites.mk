@@ -189,6 +189,12 @@ $(eval $(call top_suite,replay-random-5,--t0 $(P)/sha.elf --t1 $(P)/branchy-1000
   --stall 0.2 --expect-event notice-before-cancel,55))
 $(eval $(call top_suite,replay-random-6,--t0 $(P)/qsort.elf --t1 $(P)/fp.elf --spike --seed 56 --mispredict 0.15 --l1miss 0.25 --bank-conflict 0.08,56))
 
+# divides, FP divides and square roots, missed loads, AMO, LR and SC completed
+# before their late wakeups in half the cases, each such wakeup held 20 to 400
+# cycles past its completion, while their destinations are written again soon
+$(eval $(call top_suite,late-wake,--t0 $(P)/latemix.elf --t1 $(P)/chains.elf --spike --seed 81 --mispredict 0.04 --l1miss 0.2 \
+  --complete-before-wake 0.5,81))
+
 # pointer chasing in both threads, every step a load on the previous one
 $(eval $(call top_suite,replay-chase,--t0 $(P)/chase-16.elf --t1 $(P)/chase-16.elf --spike --seed 57 --mispredict 0 --l1miss 0.1 --min-cycles 100000,57))
 
