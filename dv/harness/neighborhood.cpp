@@ -44,6 +44,8 @@ const char *usage_text() {
          "  --divide-latency N   cycles from a divide's select to its result, at least 7\n"
          "  --complete-before-wake P  complete a late or LSQ-lane result before its late wakeup with\n"
          "                       probability P, and hold the wakeup 20 to 400 cycles past the completion\n"
+         "  --trace-off-idle N   turn the trace path off N times, each once both decode enables are low,\n"
+         "                       and fail unless both enables are high from the next cycle\n"
          "  --measure-from N     clear the counters at cycle N\n"
          "  --measure-cycles N   freeze the counters N cycles later\n"
          "  --rob-cap0 N         ROB cap of thread 0 in rows, written at the start\n"
@@ -131,6 +133,7 @@ bool parse_options(int argc, char **argv, Options &o, std::string &message) {
       else if (a == "--decode-delay") o.decode_delay = std::stoul(value("--decode-delay"));
       else if (a == "--divide-latency") o.divide_latency = std::stoul(value("--divide-latency"));
       else if (a == "--complete-before-wake") o.complete_before_wake = std::stod(value("--complete-before-wake"));
+      else if (a == "--trace-off-idle") o.trace_off_idle = std::stoul(value("--trace-off-idle"));
       else if (a == "--measure-from") o.measure_from = std::stoull(value("--measure-from"));
       else if (a == "--measure-cycles") o.measure_cycles = std::stoull(value("--measure-cycles"));
       else if (a == "--rob-cap0") o.rob_cap0 = std::stoul(value("--rob-cap0"));
@@ -178,6 +181,10 @@ bool parse_options(int argc, char **argv, Options &o, std::string &message) {
   }
   if (o.replay_threshold > 0xffff || o.replay_window > 0xffff) {
     message = "the replay threshold and window are 16-bit fields";
+    return false;
+  }
+  if (o.trace_off_idle && (o.trace_off || o.decode_only)) {
+    message = "--trace-off-idle needs the trace path on at the start";
     return false;
   }
   if (o.reset_cycles == 0) o.reset_cycles = 1;
@@ -398,6 +405,7 @@ void Neighborhood::observe(const PinsIn &in, const PinsOut &out) {
   recovery_before_flush(out);
   observe_trap_and_flush(in, out);
   measure_window(in, out);
+  track_trace_toggle(out);
   recovery_observe(in, out);
 
   for (ThreadState &t : threads_) {
@@ -558,6 +566,86 @@ void Neighborhood::apb_write(uint32_t address, uint32_t data) {
   }
 }
 
+// ---------------------------------------------------------------------------
+// Trace path turned off with both decode enables low
+// ---------------------------------------------------------------------------
+
+// RegCtrl is written without TRACE_EN once both enables are low, then with it
+// again after TraceOffCycles. From the cycle after the first write's access
+// phase through the access phase of the second, both decode enables must be
+// high and no trace request may be taken.
+namespace {
+constexpr uint64_t TraceOffCycles = 16;
+constexpr uint64_t TraceToggleGap = 600;
+}  // namespace
+
+void Neighborhood::track_trace_toggle(const PinsOut &out) {
+  if (!options_.trace_off_idle || !trace_ports_) return;
+  TraceToggle &g = toggle_;
+  bool both_low = !out.dec_enable[0] && !out.dec_enable[1];
+  auto check_off = [&]() {
+    if (out.dec_enable[0] && out.dec_enable[1] && !out.treq_ready[0] && !out.treq_ready[1]) return;
+    g.late_cycles++;
+    fail(NoCheck, "cycle a+%" PRIu64 " of the trace path turned off in access phase a = %" PRIu64
+                  ": dec_enable %u and treq_ready %u, expected 3 and 0",
+         cycle_ - g.off_cycle, g.off_cycle, out.dec_enable[0] + 2u * out.dec_enable[1],
+         out.treq_ready[0] + 2u * out.treq_ready[1]);
+  };
+
+  switch (g.state) {
+    case ToggleState::Idle:
+      if (g.writes < options_.trace_off_idle && cycle_ >= g.next_from && both_low) {
+        g.off = ApbOp{};
+        g.off.write = true;
+        g.off.address = DSC_REG_CTRL;
+        g.off.data = DSC_CTRL_RESET & ~DSC_CTRL_TRACE_EN;
+        apb_queue_.push_back(&g.off);
+        g.state = ToggleState::TurningOff;
+      }
+      break;
+    case ToggleState::TurningOff:
+      if (!g.off.done) break;
+      g.off_cycle = cycle_;
+      g.writes++;
+      if (both_low) g.events++;
+      note("trace path turned off in cycle %" PRIu64 " with dec_enable %u\n", cycle_,
+           out.dec_enable[0] + 2u * out.dec_enable[1]);
+      g.state = ToggleState::Off;
+      break;
+    case ToggleState::Off:
+      check_off();
+      if (cycle_ >= g.off_cycle + TraceOffCycles) {
+        g.on = ApbOp{};
+        g.on.write = true;
+        g.on.address = DSC_REG_CTRL;
+        g.on.data = DSC_CTRL_RESET;
+        apb_queue_.push_back(&g.on);
+        g.state = ToggleState::TurningOn;
+      }
+      break;
+    case ToggleState::TurningOn:
+      check_off();
+      if (g.on.done) {
+        g.next_from = cycle_ + TraceToggleGap;
+        g.state = ToggleState::Idle;
+      }
+      break;
+  }
+}
+
+void Neighborhood::report_trace_toggle() {
+  if (!options_.trace_off_idle || !trace_ports_) return;
+  std::printf("Trace path turned off %u times, %u of them with both decode enables low, %u cycles with an enable "
+              "low or a request ready while off\n",
+              toggle_.writes, toggle_.events, toggle_.late_cycles);
+  Check &c = check("decode enables with the trace path off");
+  if (toggle_.late_cycles) c.failed = true;
+  if (toggle_.events == 0) {
+    c.failed = true;
+    std::printf("ERROR the trace path was never turned off with both decode enables low\n");
+  }
+}
+
 uint64_t Neighborhood::read_counter(unsigned thread, unsigned index) {
   uint64_t low = apb_read(DSC_COUNT_LO(thread, index));
   uint64_t high = apb_read(DSC_COUNT_HI(thread, index));
@@ -614,6 +702,7 @@ int Neighborhood::run() {
     regs.failed = true;
     fail(-1, "RegDecodeHyst does not keep a written 9");
   }
+  if (options_.trace_off_idle) apb_write(DSC_REG_DECODE_HYST, DSC_DECODE_HYST_RESET);
   if (options_.decode_only || options_.trace_off) {
     uint32_t value = DSC_CTRL_RESET & ~DSC_CTRL_TRACE_EN;
     apb_write(DSC_REG_CTRL, value);
@@ -746,6 +835,7 @@ int Neighborhood::run() {
     report_replays();
     report_checker_events();
     report_late_wakes();
+    report_trace_toggle();
   }
 
   // Thread results

@@ -69,6 +69,7 @@ struct Options {
   double expect_comparators = 0.0;
   unsigned divide_latency = 0;
   double complete_before_wake = 0.0;
+  unsigned trace_off_idle = 0;
   bool expect_shadow_dispatch = false;
   bool expect_shadow_broadcast = false;
   bool expect_replay_branch = false;
@@ -406,6 +407,21 @@ class Neighborhood {
   uint64_t read_counter(unsigned thread, unsigned index);
   void report_counters();
 
+  // trace path turned off while both decode enables are low, then on again
+  enum class ToggleState { Idle, TurningOff, Off, TurningOn };
+  struct TraceToggle {
+    ToggleState state = ToggleState::Idle;
+    ApbOp off;
+    ApbOp on;
+    uint64_t off_cycle = 0;
+    uint64_t next_from = 0;
+    unsigned writes = 0;
+    unsigned events = 0;
+    unsigned late_cycles = 0;
+  };
+  TraceToggle toggle_;
+  void track_trace_toggle(const PinsOut &out);
+  void report_trace_toggle();
 
   // measurement window and scheduler occupancy, seen at the ports
   void open_window();

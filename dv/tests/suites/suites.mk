@@ -87,6 +87,10 @@ ifeq ($(VARIANT),smt2)
 $(eval $(call top_suite,decode-only,--t0 $(P)/qsort.elf --t1 $(P)/rvc.elf --spike --seed 31 --decode-only,31))
 $(eval $(call top_suite,trace-off,--t0 $(P)/sha.elf --t1 $(P)/loop13.elf --spike --seed 32 --trace-off,32))
 
+# the trace path turned off while both threads hit on resident loops and both
+# decode enables are low, then on again after 16 cycles, four times
+$(eval $(call top_suite,trace-off-idle,--t0 $(P)/loop9.elf --t1 $(P)/loop9.elf --spike --seed 91 --mispredict 0 --trace-off-idle 4,91))
+
 # hits alternating with misses behind a slow decoder (review finding 8)
 $(eval $(call top_suite,slow-decode,--t0 $(P)/branchy-1000.elf --t1 $(P)/qsort.elf --spike --seed 33 --decode-delay 9 --mispredict 0.02 \
   --expect-event mispredict-beside-notice,33))
