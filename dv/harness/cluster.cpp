@@ -91,12 +91,16 @@ void Neighborhood::drive_cluster(PinsIn &in) {
 
   // late wakeups, then late and LSQ completions, oldest due first
   // A late result is in the register file before its uop can complete
+  auto parked_dead = [](const Report &r) { return r.cycle == WakeParked && !r.exec->live; };
+  late_wakes_.erase(std::remove_if(late_wakes_.begin(), late_wakes_.end(), parked_dead), late_wakes_.end());
   auto pick = [&](std::vector<Report> &queue, int lanes, auto &&present) {
-    queue.erase(std::remove_if(queue.begin(), queue.end(), [](const Report &r) { return !r.exec->live; }),
-                queue.end());
     std::sort(queue.begin(), queue.end(), [](const Report &a, const Report &b) { return a.cycle < b.cycle; });
     int used = 0;
     for (auto it = queue.begin(); it != queue.end() && used < lanes;) {
+      if (!it->exec->live) {
+        it = queue.erase(it);
+        continue;
+      }
       if (it->cycle > cycle_) break;
       bool waits = &queue != &late_wakes_ && it->exec->writes && !it->exec->woken && !it->exec->wake_last;
       bool same_tag = &queue == &late_wakes_ && used > 0 && in.late[0].tag == it->exec->issue.dst_tag.tag;
