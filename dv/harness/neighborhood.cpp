@@ -494,6 +494,7 @@ void Neighborhood::reset_neighborhood() {
   for (auto &lane : fixed_lane_) lane.clear();
   for (auto &lane : load_outcome_) lane.clear();
   late_wakes_.clear();
+  last_wake_.fill(nullptr);
   late_completions_.clear();
   lsq_completions_.clear();
   for (auto &queue : resolutions_) queue.clear();
