@@ -87,6 +87,10 @@ ifeq ($(VARIANT),smt2)
 $(eval $(call top_suite,decode-only,--t0 $(P)/qsort.elf --t1 $(P)/rvc.elf --spike --seed 31 --decode-only,31))
 $(eval $(call top_suite,trace-off,--t0 $(P)/sha.elf --t1 $(P)/loop13.elf --spike --seed 32 --trace-off,32))
 
+# the trace path turned off while both threads hit on resident loops and both
+# decode enables are low, then on again after 16 cycles, four times
+$(eval $(call top_suite,trace-off-idle,--t0 $(P)/loop9.elf --t1 $(P)/loop9.elf --spike --seed 91 --mispredict 0 --trace-off-idle 4,91))
+
 # hits alternating with misses behind a slow decoder (review finding 8)
 $(eval $(call top_suite,slow-decode,--t0 $(P)/branchy-1000.elf --t1 $(P)/qsort.elf --spike --seed 33 --decode-delay 9 --mispredict 0.02 \
   --expect-event mispredict-beside-notice,33))
@@ -188,6 +192,12 @@ $(eval $(call top_suite,replay-random-4,--t0 $(P)/rvc.elf --t1 $(P)/qsort.elf --
 $(eval $(call top_suite,replay-random-5,--t0 $(P)/sha.elf --t1 $(P)/branchy-1000.elf --spike --seed 55 --mispredict 0.06 --l1miss 0.1 --bank-conflict 0.05 \
   --stall 0.2 --expect-event notice-before-cancel,55))
 $(eval $(call top_suite,replay-random-6,--t0 $(P)/qsort.elf --t1 $(P)/fp.elf --spike --seed 56 --mispredict 0.15 --l1miss 0.25 --bank-conflict 0.08,56))
+
+# divides, FP divides and square roots, missed loads, AMO, LR and SC completed
+# before their late wakeups in half the cases, each such wakeup held 20 to 400
+# cycles past its completion, while their destinations are written again soon
+$(eval $(call top_suite,late-wake,--t0 $(P)/latemix.elf --t1 $(P)/chains.elf --spike --seed 81 --mispredict 0.04 --l1miss 0.2 \
+  --complete-before-wake 0.5,81))
 
 # pointer chasing in both threads, every step a load on the previous one
 $(eval $(call top_suite,replay-chase,--t0 $(P)/chase-16.elf --t1 $(P)/chase-16.elf --spike --seed 57 --mispredict 0 --l1miss 0.1 --min-cycles 100000,57))
