@@ -383,8 +383,10 @@ module dsc_pm
     end
   end
 
-  assign dec_enable     = decode_q;
-  assign ctrl.decode_en = decode_q;
+  // The registered trace enable raises the output in the cycle after its write,
+  // one edge ahead of decode_q, which it then holds high
+  assign dec_enable     = decode_q | {NumThreads{!trace_en_q}};
+  assign ctrl.decode_en = dec_enable;
 
   // ===========================================================================
   // Trace-cache and fill clock enables

@@ -96,7 +96,7 @@ module dsc_pm_chk
     assert property (disable iff (!rst_n) lookup[t] && !hit[t] |=> dec_enable[t]);
 
     a_trace_off_wakes :
-    assert property (disable iff (!rst_n) !trace_en |=> dec_enable[t]);
+    assert property (!trace_en |-> dec_enable[t]);
   end
 
   // Gated logic must see its synchronous reset

@@ -100,6 +100,7 @@ module tb_dsc_pm;
   int            hits       [NumThreads];
   logic   [31:0] latch_high;
   bit            treq_q;
+  int            trace_off_wakes;
 
   longint        cyc = 0;
   int            errors = 0;
@@ -225,6 +226,7 @@ module tb_dsc_pm;
   always @(negedge clk) begin
     bit clear;
     bit write_now;
+    bit trace_en_now;
     logic [1:0] thread_en_now;
     logic [11:0] write_addr;
     logic [31:0] write_data;
@@ -237,7 +239,7 @@ module tb_dsc_pm;
 
     // Outputs of the last clock edge
     for (int t = 0; t < NumThreads; t++) begin
-      if (dec_enable[t] !== decode[t]) fail($sformatf("decode enable %0d", t));
+      if (dec_enable[t] !== (decode[t] || !trace_en)) fail($sformatf("decode enable %0d", t));
       if (ctrl_bus.decode_en[t] !== dec_enable[t]) fail("ctrl decode enable");
       if (ctrl_bus.rob_cap[t] !== rob_cap[t]) fail("rob cap output");
       if (ctrl_bus.sched_cap[t] !== sched_cap[t]) fail("sched cap output");
@@ -250,6 +252,7 @@ module tb_dsc_pm;
       fail("replay or hysteresis outputs");
 
     thread_en_now = thread_en;
+    trace_en_now  = trace_en;
 
     // Resets for this cycle
     rst_n = (reset_cycles == 0);
@@ -297,6 +300,9 @@ module tb_dsc_pm;
 
     // Counters count the events registered one cycle earlier
     clear = write_now && write_addr == 12'h014 && write_data[0];
+    if (presetn && write_now && write_addr == 12'h010 && !write_data[0] && trace_en_now
+        && !decode[0] && !decode[1])
+      trace_off_wakes++;
     if (!presetn) begin
       reset_registers();
     end else begin
@@ -381,12 +387,12 @@ module tb_dsc_pm;
 
     // Decode enable from this cycle's lookups
     for (int t = 0; t < NumThreads; t++) begin
-      drive[t].decode  = decode[t];
+      drive[t].decode  = decode[t] || !trace_en_now;
       drive[t].running = thread_en_now[t];
       if (!rst_n) begin
         decode[t] = 1'b1;
         hits[t]   = 0;
-      end else if (!ctrl_bus.trace_en || (drive[t].lookup && !drive[t].hit)) begin
+      end else if (!trace_en_now || (drive[t].lookup && !drive[t].hit)) begin
         decode[t] = 1'b1;
         hits[t]   = 0;
       end else if (drive[t].lookup) begin
@@ -604,6 +610,25 @@ module tb_dsc_pm;
     apb_idle();
   endtask
 
+  // The trace path is turned off while both decode enables are low, and both
+  // must be high from the cycle after the write
+  task automatic test_trace_off_wake();
+    test_name   = "trace path off";
+    knob_events = 0;
+    knob_lookup = 100;
+    knob_hit    = 100;
+    write(12'h038, 32'h4);
+    write(12'h010, 32'h7);
+    apb_idle();
+    for (int n = 0; n < 50 && (decode[0] || decode[1]); n++) @(posedge clk);
+    write(12'h010, 32'h6);
+    apb_idle();
+    wait_cycles(10);
+    write(12'h010, 32'h17);
+    apb_idle();
+    if (trace_off_wakes == 0) fail("trace path never turned off with both decode enables low");
+  endtask
+
   task automatic test_preset();
     test_name = "presetn alone";
     knob_events = 70;
@@ -646,6 +671,7 @@ module tb_dsc_pm;
 
   initial begin
     apb_phase = 0;
+    trace_off_wakes = 0;
     knob_events = 0;
     knob_lookup = 0;
     knob_hit = 0;
@@ -672,6 +698,7 @@ module tb_dsc_pm;
     test_engine_counters();
     test_latch();
     test_decode();
+    test_trace_off_wake();
     test_preset();
     test_rst_alone();
     test_name = "random";
