@@ -47,6 +47,13 @@ if {![catch {get_pins -hierarchical *payload_q*/CLK} payload] && [llength $paylo
 # Paths from the inputs into registers, which the paths between ports can hide
 report_checks -path_count 10 -from [all_inputs -no_clocks] -to [all_registers -data_pins] -digits 1
 
+# Paths from the resets, which reach the outputs and stage fires that they
+# gate as well as every register
+set reset_ports [get_ports -quiet {rst_n presetn}]
+if {[llength $reset_ports] > 0} {
+  report_checks -path_count 10 -from $reset_ports -digits 1
+}
+
 # Paths into the select loop's operand state, the dispatch ready table and the
 # banks' places of the bundle in R3, which other groups can crowd out of the
 # worst paths
