@@ -4,9 +4,7 @@
 
 source [file join [file dirname [info script]] dsc_top.sdc]
 
-# Resets are left untimed until placement, because their trees are only
-# buffered by the layout and an unbuffered net would be sized for nothing
-set reset_ports [get_ports -quiet {rst_n presetn}]
-if {[llength $reset_ports] > 0} {
-  set_false_path -from $reset_ports
-}
+# No reset exception. Both resets are synchronous, so every flop takes them
+# through its data logic and no flop has a reset pin. rst_n and presetn are
+# timed as data inputs with the port delays above, up to every register and
+# every output that they gate.
