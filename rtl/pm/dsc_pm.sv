@@ -58,7 +58,9 @@ module dsc_pm
   logic                    read_access;
   logic [ApbAddrWidth-1:0] address_q;
 
-  assign access       = presetn && psel && penable;
+  // presetn takes priority in every register that an access writes, so it
+  // gates only the three outputs
+  assign access       = psel && penable;
   assign write_access = access && pwrite;
   assign read_access  = access && !pwrite;
 
@@ -350,8 +352,8 @@ module dsc_pm
 
   // No transfer while the registers are in reset
   assign pready  = presetn;
-  assign prdata  = (read_access && address_ok) ? read_value : '0;
-  assign pslverr = access && !address_ok;
+  assign prdata  = (presetn && read_access && address_ok) ? read_value : '0;
+  assign pslverr = presetn && access && !address_ok;
 
   // ===========================================================================
   // Decode enable
