@@ -102,7 +102,7 @@ module dsc_backend
       .res          (res)
   );
 
-  assign poison_clear  = poison_if.clear;
-  assign poison_cancel = poison_if.cancel;
+  assign poison_clear  = rst_n ? poison_if.clear : '0;
+  assign poison_cancel = rst_n ? poison_if.cancel : '0;
 
 endmodule

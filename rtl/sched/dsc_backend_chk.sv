@@ -10,6 +10,8 @@ module dsc_backend_chk
 
     input logic     [NumIssuePorts-1:0] iss_valid,
     input issue_t   [NumIssuePorts-1:0] iss,
+    input poison_t                      poison_clear,
+    input poison_t                      poison_cancel,
     input logic     [   NumThreads-1:0] res_valid,
     input resolve_t [   NumThreads-1:0] res,
 
@@ -44,6 +46,14 @@ module dsc_backend_chk
       select_q[iss[PortBranch].thread][iss[PortBranch].rob_id] <= cycle_q;
     end
   end
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+
+  a_poison_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> poison_clear == '0 && poison_cancel == '0)
+  else $error("poison clear or cancel in reset");
 
   // ===========================================================================
   // Resolution
@@ -87,15 +97,17 @@ module dsc_backend_chk
 endmodule
 
 bind dsc_backend dsc_backend_chk u_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .iss_valid  (iss_valid),
-    .iss        (iss),
-    .res_valid  (res_valid),
-    .res        (res),
-    .write_valid(sched_if.valid),
-    .write_entry(sched_if.entry),
-    .write_open (sched_if.src_open),
-    .wake_valid (wake_if.valid),
-    .wake_tag   (wake_if.tag)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .iss_valid    (iss_valid),
+    .iss          (iss),
+    .poison_clear (poison_clear),
+    .poison_cancel(poison_cancel),
+    .res_valid    (res_valid),
+    .res          (res),
+    .write_valid  (sched_if.valid),
+    .write_entry  (sched_if.entry),
+    .write_open   (sched_if.src_open),
+    .wake_valid   (wake_if.valid),
+    .wake_tag     (wake_if.tag)
 );

@@ -254,9 +254,11 @@ module dsc_replay
   // Poison port
   // ===========================================================================
 
-  assign poison_if.clear          = rst_n ? hit_q : '0;
-  assign poison_if.cancel         = rst_n ? resolved_q & ~hit_q : '0;
-  assign poison_if.miss           = rst_n ? miss_q : '0;
+  // Every reader of these three resets its own state, so only the engine's
+  // outputs take the reset gate
+  assign poison_if.clear          = hit_q;
+  assign poison_if.cancel         = resolved_q & ~hit_q;
+  assign poison_if.miss           = miss_q;
 
   assign poison_if.clear_next     = hit_d;
   assign poison_if.outcome_bit    = last_bit_q;

@@ -206,8 +206,8 @@ module dsc_sched
         late[lane].age, flush_if.age[late[lane].thread]
     ));
 
-    assign bus_valid[NumIssuePorts+lane] = rst_n && late_valid[lane] && !squashed;
-    assign bus_wake[NumIssuePorts+lane] = rst_n && late_valid[lane];
+    assign bus_valid[NumIssuePorts+lane] = late_valid[lane] && !squashed;
+    assign bus_wake[NumIssuePorts+lane] = late_valid[lane];
     assign bus_tag[NumIssuePorts+lane] = late[lane].tag;
     assign bus_poison[NumIssuePorts+lane] = '0;
   end

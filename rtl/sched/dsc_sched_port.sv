@@ -182,8 +182,8 @@ module dsc_sched_port
 
   always_comb begin
     if (pend_q[0].valid) begin
-      bus_valid  = rst_n && pend_live && !pend_squashed[0];
-      bus_wake   = rst_n && pend_live;
+      bus_valid  = pend_live && !pend_squashed[0];
+      bus_wake   = pend_live;
       bus_tag    = pend_q[0].tag;
       bus_poison = pend_q[0].poison & ~clear;
       bus_cancel = |(pend_depends & outcome_cancel);

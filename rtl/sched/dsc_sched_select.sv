@@ -77,13 +77,13 @@ module dsc_sched_select
   // Everything but the reservation and the load bit is common to the ports. A squash is
   // applied after the grant rather than here, to keep the flush age compare out of the
   // wakeup and select loop, and a squashed winner leaves its port idle for that cycle. A
-  // cancel has already made its operands not ready in the cycle before.
+  // cancel has already made its operands not ready in the cycle before. The reset gates
+  // the issue valid alone, because it clears valid_q and every reader of the buses.
   logic [Entries-1:0] candidate;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      candidate[e] = rst_n && valid_q[e] && (!issued_q[e] || replay_now[e]) && all_ready[e]
-          && serial_ok[e];
+      candidate[e] = valid_q[e] && (!issued_q[e] || replay_now[e]) && all_ready[e] && serial_ok[e];
     end
   end
 
@@ -200,7 +200,7 @@ module dsc_sched_select
         picked        = picked | ({$bits(sched_entry_t) {grant[port][e]}} & payload_q[e]);
         picked_poison = picked_poison | ({PoisonWidth{grant[port][e]}} & poison_union[e]);
       end
-      issue_valid[port]    = |(grant[port] & ~squash);
+      issue_valid[port]    = rst_n && |(grant[port] & ~squash);
       issue[port]          = '0;
       issue[port].thread   = picked.thread;
       issue[port].rob_id   = picked.rob_id;

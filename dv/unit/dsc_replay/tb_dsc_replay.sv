@@ -253,11 +253,13 @@ module tb_dsc_replay;
         || poison_bus.cancel !== prev_cancel_next || poison_bus.miss !== prev_miss_next
         || poison_bus.demote !== prev_demote_next))
       fail("masks or demotion differ from those announced the cycle before");
-    if (poison_bus.clear !== exp_clear)
+    // The masks reach the engine's outputs through the back end's reset gate, and
+    // every reader inside resets its own state, so they are not checked in reset
+    if (rst_n && poison_bus.clear !== exp_clear)
       fail($sformatf("clear %h, model %h", poison_bus.clear, exp_clear));
-    if (poison_bus.cancel !== exp_cancel)
+    if (rst_n && poison_bus.cancel !== exp_cancel)
       fail($sformatf("cancel %h, model %h", poison_bus.cancel, exp_cancel));
-    if (poison_bus.miss !== exp_miss)
+    if (rst_n && poison_bus.miss !== exp_miss)
       fail($sformatf("miss %h, model %h", poison_bus.miss, exp_miss));
     if (event_bus.replays !== exp_replays)
       fail($sformatf("replays %h, model %h", event_bus.replays, exp_replays));
