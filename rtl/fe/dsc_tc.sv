@@ -121,6 +121,7 @@ module dsc_tc
   // ready must never depend on its own valid.
   logic [NumThreads-1:0] repair_due;
   logic [NumThreads-1:0] urgent;
+  logic [NumThreads-1:0] request_open;
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_ready
     logic normal;
@@ -137,10 +138,11 @@ module dsc_tc
     // A thread that resolved in the cycle before and whose request was not taken
     // keeps its priority through its own partial flush. Its queue and lookups
     // were dropped in its resolution cycle, so room and the block still hold.
-    assign treq_ready[t] = rst_n && ctrl_if.trace_en && !flush_if.invalidate
+    assign request_open[t] = ctrl_if.trace_en && !flush_if.invalidate
         && ((!flush_if.valid[t] && redirect[t] && first)
         || (!flush_if.all[t] && repair_due[t] && due_first && !fill_bubble)
         || (!flush_if.valid[t] && normal && !urgent[NumThreads-1-t] && !fill_bubble));
+    assign treq_ready[t] = rst_n && request_open[t];
   end
 
   always_ff @(posedge clk) begin
@@ -153,7 +155,9 @@ module dsc_tc
     end
   end
 
-  assign accept = treq_valid && treq_ready[treq_thread];
+  // The lookup takes the ready without its reset gate. In reset every register
+  // that it sets is cleared first, and only the RAM reads remain.
+  assign accept = treq_valid && request_open[treq_thread];
 
   // ===========================================================================
   // Tags and F1 compare

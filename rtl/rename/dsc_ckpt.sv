@@ -89,7 +89,9 @@ module dsc_ckpt
   logic r1_go;
   thread_t r1_thread;
 
-  assign r1_go     = rst_n && bundle.valid && !flush.valid[bundle.thread] && !hold[bundle.thread];
+  // Every register that R1 sets is cleared by rst_n first, so the reset stays
+  // out of the allocation
+  assign r1_go     = bundle.valid && !flush.valid[bundle.thread] && !hold[bundle.thread];
   assign r1_thread = bundle.thread;
 
   // Conditional branches and indirect jumps are the covered control transfers

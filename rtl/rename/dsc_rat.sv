@@ -325,10 +325,11 @@ module dsc_rat
 
   // The trace records take no repair hold, which arrives late from the
   // resolution lane. A held bundle is younger than the repairing branch, and
-  // every record entry is written by its own line before any use reads it.
+  // every record entry is written by its own line before any use reads it,
+  // so a record written in reset is harmless and the reset is left out.
   logic r1_record;
 
-  assign r1_record = rst_n && bundle.valid && !flush.valid[bundle.thread];
+  assign r1_record = bundle.valid && !flush.valid[bundle.thread];
 
   for (genvar t = 0; t < NumThreads; t++) begin : g_map
     logic r1_record_here;
@@ -369,7 +370,7 @@ module dsc_rat
 
       // The rename write is taken first, since its tag comes last through
       // the rank chain, and its enable carries the higher priorities
-      assign r1_take = r1_record_here && r1_write[r] && !ckpt.hold[t] && !full_flush
+      assign r1_take = rst_n && r1_record_here && r1_write[r] && !ckpt.hold[t] && !full_flush
           && !ckpt.restore[t] && !walk_here;
 
       always_ff @(posedge clk) begin
@@ -512,7 +513,7 @@ module dsc_rat
   // Live-in records also take no hold, as in R1
   logic r2_record;
 
-  assign r2_record = rst_n && r2_valid && !flush.valid[r2_thread];
+  assign r2_record = r2_valid && !flush.valid[r2_thread];
 
   always_comb begin
     for (int l = 0; l < BundleWidth; l++) begin
