@@ -29,6 +29,7 @@ module dsc_disp
   // ===========================================================================
 
   thread_t                        thread;
+  logic                           live;
   logic                           fire;
   logic    [BundleWidth-1:0]      lane_fire;
   logic    [BundleWidth-1:0][2:0] lane_rank;
@@ -59,7 +60,8 @@ module dsc_disp
 
   // A flush of the bundle's thread squashes all of it, since it is younger than every uop held
   assign thread = held_thread_q;
-  assign fire   = rst_n && rename_if.valid && !flush_if.valid[thread];
+  assign live   = rename_if.valid && !flush_if.valid[thread];
+  assign fire   = rst_n && live;
 
   // Rename packs a bundle's lanes from lane 0, so the rank of a valid lane is its index and
   // no count of the lanes below reaches the ROB ids, the ages or the LSQ allocation outputs
@@ -562,11 +564,13 @@ module dsc_disp
   logic      [BundleWidth-1:0]              lane_dst_valid;
   ptag_t     [BundleWidth-1:0]              busy_tag;
 
+  // The busy marking takes the bundle without the reset gate. The table resets
+  // first, and no bundle is in D in the cycle after a reset to read it.
   always_comb begin
     for (int lane = 0; lane < BundleWidth; lane++) begin
       read_tag[lane] = rename_if.lane[lane].src_tag;
       lane_dst_valid[lane] = rename_if.lane_valid[lane] && rename_if.lane[lane].dst_tag.valid;
-      busy_valid[lane] = fire && lane_dst_valid[lane];
+      busy_valid[lane] = live && lane_dst_valid[lane];
       busy_tag[lane] = rename_if.lane[lane].dst_tag.tag;
     end
   end
