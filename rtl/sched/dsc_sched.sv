@@ -221,7 +221,9 @@ module dsc_sched
     end
   end
 
-  assign wake_if.valid  = bus_valid;
+  // The banks take the buses without the reset gate, because rst_n clears every
+  // entry that could act on them
+  assign wake_if.valid  = bus_valid & {NumWakeBuses{rst_n}};
   assign wake_if.tag    = bus_tag;
   assign wake_if.poison = bus_poison;
 

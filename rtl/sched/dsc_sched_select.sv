@@ -78,7 +78,7 @@ module dsc_sched_select
   // applied after the grant rather than here, to keep the flush age compare out of the
   // wakeup and select loop, and a squashed winner leaves its port idle for that cycle. A
   // cancel has already made its operands not ready in the cycle before. The reset gates
-  // the issue valid alone, because it clears valid_q and every reader of the buses.
+  // the issue valid alone, because it clears valid_q and every register behind the grants.
   logic [Entries-1:0] candidate;
 
   always_comb begin
