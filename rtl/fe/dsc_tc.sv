@@ -155,8 +155,8 @@ module dsc_tc
     end
   end
 
-  // The lookup takes the ready without its reset gate. In reset every register
-  // that it sets is cleared first, and only the RAM reads remain.
+  // The lookup takes the ready without its reset gate. In reset every valid
+  // that it sets is cleared first, and only RAM reads and payloads remain.
   assign accept = treq_valid && request_open[treq_thread];
 
   // ===========================================================================

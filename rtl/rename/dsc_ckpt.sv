@@ -89,8 +89,8 @@ module dsc_ckpt
   logic r1_go;
   thread_t r1_thread;
 
-  // Every register that R1 sets is cleared by rst_n first, so the reset stays
-  // out of the allocation
+  // rst_n clears first every register that marks a checkpoint taken, so the
+  // reset stays out of the allocation
   assign r1_go     = bundle.valid && !flush.valid[bundle.thread] && !hold[bundle.thread];
   assign r1_thread = bundle.thread;
 

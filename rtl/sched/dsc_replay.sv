@@ -254,8 +254,8 @@ module dsc_replay
   // Poison port
   // ===========================================================================
 
-  // Every reader of these three resets its own state, so only the engine's
-  // outputs take the reset gate
+  // Whatever these three reach inside is cleared by rst_n first, so only the
+  // engine's outputs take the reset gate
   assign poison_if.clear          = hit_q;
   assign poison_if.cancel         = resolved_q & ~hit_q;
   assign poison_if.miss           = miss_q;
