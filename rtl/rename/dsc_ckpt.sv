@@ -89,7 +89,9 @@ module dsc_ckpt
   logic r1_go;
   thread_t r1_thread;
 
-  assign r1_go     = rst_n && bundle.valid && !flush.valid[bundle.thread] && !hold[bundle.thread];
+  // rst_n clears first every register that marks a checkpoint taken, so the
+  // reset stays out of the allocation
+  assign r1_go     = bundle.valid && !flush.valid[bundle.thread] && !hold[bundle.thread];
   assign r1_thread = bundle.thread;
 
   // Conditional branches and indirect jumps are the covered control transfers

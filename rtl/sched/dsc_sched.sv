@@ -206,8 +206,8 @@ module dsc_sched
         late[lane].age, flush_if.age[late[lane].thread]
     ));
 
-    assign bus_valid[NumIssuePorts+lane] = rst_n && late_valid[lane] && !squashed;
-    assign bus_wake[NumIssuePorts+lane] = rst_n && late_valid[lane];
+    assign bus_valid[NumIssuePorts+lane] = late_valid[lane] && !squashed;
+    assign bus_wake[NumIssuePorts+lane] = late_valid[lane];
     assign bus_tag[NumIssuePorts+lane] = late[lane].tag;
     assign bus_poison[NumIssuePorts+lane] = '0;
   end
@@ -221,7 +221,9 @@ module dsc_sched
     end
   end
 
-  assign wake_if.valid  = bus_valid;
+  // The banks take the buses without the reset gate, because rst_n clears every
+  // entry that could act on them
+  assign wake_if.valid  = bus_valid & {NumWakeBuses{rst_n}};
   assign wake_if.tag    = bus_tag;
   assign wake_if.poison = bus_poison;
 
