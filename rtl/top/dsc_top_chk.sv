@@ -147,6 +147,7 @@ module dsc_top_chk
   logic    [NumThreads-1:0]      repair_due;
   logic    [NumThreads-1:0]      repair_pair;
   logic    [NumThreads-1:0][3:0] other_history;
+  logic    [NumThreads-1:0]      first_short;
   logic                          r1_last_valid;
   thread_t                       r1_last_thread;
 
@@ -168,6 +169,11 @@ module dsc_top_chk
     assign hit_shown[t] = tresp_valid && (tresp_thread == thread_t'(t)) && tresp_hit;
     assign repair_start[t] = mispredict_taken[t] && res[t].ckpt.valid && request_taken[t];
 
+    // The thread's line is queued, neither held nor eligible, and its first
+    // uop is not covered
+    assign first_short[t] = select_line[t] && !rename_hold[t] && !select_eligible[t]
+        && !select_fits_first[t];
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         repair_first[t] <= 1'b0;
@@ -184,27 +190,20 @@ module dsc_top_chk
 
     assign repair_hit[t] = repair_first[t] && hit_shown[t] && !flush_all[t] && !mispredict_shown[t];
 
-    // R1 must take the bundle in cycle 1 or 2. A miss is reported and counted
-    // rather than stopping the run, because today's engine misses the bound in
-    // part of the repairs of the suites with mispredicts. The repair-bound
-    // suite fails on the count.
+    // R1 must take the bundle in cycle 1 or 2. Only a first uop that finds no
+    // room in cycle 1 may be late, and a_repair_room judges that case.
     a_repair_bound :
-    assert property (repair_hit[t] && !repair_pair[t] |-> ##[0:1] bundle_of[t])
-    else begin
-      $warning(
-          "thread %0d: no bundle in R1 by cycle 2 of its repair; R1 in cycles 1 and 2 held %s%0d and %s%0d; other thread's mispredicts in cycles -2 to 1: %b",
+    assert property (repair_hit[t] && !repair_pair[t] && !first_short[t] |-> ##[0:1] bundle_of[t])
+    else
+      $error(
+          "thread %0d: no bundle in R1 by cycle 2 of its repair, its first uop covered in cycle 1; R1 in cycles 1 and 2 held %s%0d and %s%0d; other thread's mispredicts in cycles -2 to 1: %b",
           t, r1_last_valid ? "thread " : "none ", r1_last_thread,
           bundle_valid ? "thread " : "none ", bundle_thread, other_history[t]);
-      dsc_chk_event("repair-bound-missed", t);
-    end
 
     // The thread served first keeps cycle 2 when both threads resolve together
     a_repair_bound_first :
-    assert property (repair_hit[t] && repair_pair[t] |-> ##[0:1] bundle_of[t])
-    else begin
-      $warning("thread %0d: no bundle in R1 by cycle 2 of a repair of both threads", t);
-      dsc_chk_event("repair-bound-first-missed", t);
-    end
+    assert property (repair_hit[t] && repair_pair[t] && !first_short[t] |-> ##[0:1] bundle_of[t])
+    else $error("thread %0d: no bundle in R1 by cycle 2 of a repair of both threads", t);
 
     always_ff @(posedge clk) begin
       if (rst_n && repair_due[t]) begin
@@ -246,11 +245,8 @@ module dsc_top_chk
     end
 
     a_repair_bound_second :
-    assert property (second_hit[t] |-> ##[0:1] bundle_of[t])
-    else begin
-      $warning("thread %0d: no bundle in R1 by cycle 3 as the second thread of a pair", t);
-      dsc_chk_event("repair-bound-second-missed", t);
-    end
+    assert property (second_hit[t] && !first_short[t] |-> ##[0:1] bundle_of[t])
+    else $error("thread %0d: no bundle in R1 by cycle 3 as the second thread of a pair", t);
 
     always_ff @(posedge clk) begin
       if (rst_n && second_due[t]) dsc_chk_event("repair-bound-second-of-two", t);
@@ -261,36 +257,88 @@ module dsc_top_chk
   // Causes of a repair-bound miss
   // ===========================================================================
 
-  // The first correct-path bundle is in R1 in cycle 2 only when thread select
-  // takes it in cycle 1, so each miss of a single repair is counted once by
-  // what held the thread back in cycle 1. A first uop that found no room in
-  // cycle 1 but finds it in cycle 2 or 3, after the squash and the return of
-  // the squashed ROB rows, was held back by the thread's wrong path; one that
-  // finds none in any of them meets a back-end stall. The value of both counts
-  // is the mask of the checks that failed in cycle 1: bit 0 integer tags, 1 FP
-  // tags, 2 bank 0, 3 bank 1, 4 banks 0 and 1 together, 5 bank 2, 6 bank 3,
-  // 7 load credits, 8 store credits, 9 ROB rows, 10 scheduler cap.
-  logic [NumThreads-1:0]                   view_hold;
-  logic [NumThreads-1:0]                   view_line;
-  logic [NumThreads-1:0]                   view_eligible;
-  logic [NumThreads-1:0]                   view_fits;
-  logic [NumThreads-1:0][SelectChecks-1:0] view_short;
-  logic [NumThreads-1:0]                   view_other_hold;
-  logic [NumThreads-1:0]                   bundle_early;
-  logic [NumThreads-1:0]                   short_late;
-  logic [NumThreads-1:0][    IntBanks-1:0] bound_below_q;
-  logic [NumThreads-1:0][SelectChecks-1:0] short_late_mask;
+  // A checked repair is judged in its select cycle, which is cycle 1 for a
+  // single repair and for the thread served first in a pair and cycle 2 for
+  // the thread served second. R1 must take the bundle by the cycle after. A
+  // first uop that finds no room in the select cycle nor in the two cycles
+  // after, when the squash and the return of the squashed ROB rows are over,
+  // meets a back-end stall of the thread's older uops. A first uop that finds
+  // room within those two cycles was held back by the thread's wrong path,
+  // which a_repair_room fails. Each miss is counted once by its cause, with
+  // the mask of the checks that failed in the select cycle as value: bit 0
+  // integer tags, 1 FP tags, 2 bank 0, 3 bank 1, 4 banks 0 and 1 together,
+  // 5 bank 2, 6 bank 3, 7 load credits, 8 store credits, 9 ROB rows,
+  // 10 scheduler cap.
+  typedef enum logic [1:0] {
+    KindSingle,
+    KindFirst,
+    KindSecond
+  } check_kind_e;
+
+  logic        [NumThreads-1:0]                   check_hit;
+  check_kind_e [NumThreads-1:0]                   check_kind;
+  logic        [NumThreads-1:0]                   check_due;
+  check_kind_e [NumThreads-1:0]                   due_kind;
+  logic        [NumThreads-1:0]                   view_hold;
+  logic        [NumThreads-1:0]                   view_line;
+  logic        [NumThreads-1:0]                   view_eligible;
+  logic        [NumThreads-1:0]                   view_fits;
+  logic        [NumThreads-1:0]                   view_first_short;
+  logic        [NumThreads-1:0][SelectChecks-1:0] view_short;
+  logic        [NumThreads-1:0]                   view_other_hold;
+  logic        [NumThreads-1:0]                   bundle_early;
+  logic        [NumThreads-1:0]                   check_missed;
+  logic        [NumThreads-1:0]                   room_missed;
+  logic        [NumThreads-1:0]                   short_late;
+  check_kind_e [NumThreads-1:0]                   short_late_kind;
+  logic        [NumThreads-1:0][    IntBanks-1:0] bound_below_q;
+  logic        [NumThreads-1:0][SelectChecks-1:0] short_late_mask;
+
+  function automatic string miss_event(check_kind_e kind, string cause);
+    unique case (kind)
+      KindFirst:  return {"pair-first-miss-", cause};
+      KindSecond: return {"pair-second-miss-", cause};
+      default:    return {"repair-miss-", cause};
+    endcase
+  endfunction
+
+  for (genvar t = 0; t < NumThreads; t++) begin : g_check
+    assign check_hit[t] = repair_hit[t] || second_hit[t];
+    assign check_kind[t] = second_hit[t] ? KindSecond : repair_pair[t] ? KindFirst : KindSingle;
+    assign check_missed[t] = check_due[t] && !bundle_of[t] && !bundle_early[t];
+    assign room_missed[t] = check_missed[t] && view_first_short[t];
+
+    // A first uop short in the select cycle stays short in the two cycles after
+    a_repair_room :
+    assert property (room_missed[t] |-> !select_fits_first[t] ##1 !select_fits_first[t])
+    else
+      $error(
+          "thread %0d: first uop of a %0s repair not covered in its select cycle (checks short %b) but covered within two cycles, held back by its wrong path",
+          t, due_kind[t] == KindSecond ? "second-of-pair" : due_kind[t] == KindFirst ? "first-of-pair" : "single",
+          view_short[t]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_due <= '0;
+      due_kind  <= '{default: KindSingle};
+    end else begin
+      check_due <= check_hit;
+      due_kind  <= check_kind;
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int t = 0; t < NumThreads; t++) begin
-      view_hold[t]       <= rename_hold[t];
-      view_other_hold[t] <= rename_hold[NumThreads-1-t];
-      view_line[t]       <= select_line[t];
-      view_eligible[t]   <= select_eligible[t];
-      view_fits[t]       <= select_fits_first[t];
-      view_short[t]      <= ~select_room_first[t];
-      bundle_early[t]    <= bundle_of[t];
-      bound_below_q[t]   <= bound_below[t];
+      view_hold[t]        <= rename_hold[t];
+      view_other_hold[t]  <= rename_hold[NumThreads-1-t];
+      view_line[t]        <= select_line[t];
+      view_eligible[t]    <= select_eligible[t];
+      view_fits[t]        <= select_fits_first[t];
+      view_first_short[t] <= first_short[t];
+      view_short[t]       <= ~select_room_first[t];
+      bundle_early[t]     <= bundle_of[t];
+      bound_below_q[t]    <= bound_below[t];
     end
   end
 
@@ -307,28 +355,72 @@ module dsc_top_chk
     end
   end
 
+  // A checked single repair whose thread has no room left in bank 0 or bank 1
+  // in cycle 1 by the entries held, while the entries that survive the squash
+  // leave room there, so its wrong path closes the bank (value: mask of those
+  // banks), and apart when it closes both. The entries held in both banks are
+  // counted beside it (value: 32 times those of bank 0 plus those of bank 1).
+  function automatic int bank_room(int own, int other);
+    int room;
+    room = BankEntries - own - ((other > BankShare) ? other : BankShare);
+    if (room < BankShare - own) room = BankShare - own;
+    return (room > 0) ? room : 0;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int t = 0; t < NumThreads; t++) begin
+        logic [IntBanks-1:0] closed;
+        closed = '0;
+        for (int b = 0; b < IntBanks; b++) begin
+          int held;
+          int left;
+          int other;
+          held = int'(bank_held[b][t]);
+          left = int'(bound_left[t][b]) < held ? int'(bound_left[t][b]) : held;
+          other = int'(bank_held[b][NumThreads-1-t]);
+          closed[b] = bank_room(held, other) == 0 && bank_room(left, other) > 0;
+        end
+        if (repair_hit[t] && !repair_pair[t]) begin
+          dsc_chk_event("repair-banks-held", 32 * int'(bank_held[0][t]) + int'(bank_held[1][t]));
+          if (bound_repair[t] && closed != '0) dsc_chk_event("repair-bank-closed", int'(closed));
+          if (bound_repair[t] && closed == '1) dsc_chk_event("repair-share-full", t);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       short_late <= '0;
+      short_late_kind <= '{default: KindSingle};
       short_late_mask <= '0;
     end else begin
       for (int t = 0; t < NumThreads; t++) begin
         short_late[t] <= 1'b0;
-        if (repair_due[t] && !repair_pair[t] && !bundle_of[t] && !bundle_early[t]) begin
-          if (view_hold[t]) dsc_chk_event("repair-miss-walk-hold", t);
-          else if (!view_line[t]) dsc_chk_event("repair-miss-no-line", t);
-          else if (view_eligible[t]) dsc_chk_event("repair-miss-other-thread", t);
+        if (check_missed[t]) begin
+          unique case (due_kind[t])
+            KindFirst:  dsc_chk_event("repair-bound-first-missed", t);
+            KindSecond: dsc_chk_event("repair-bound-second-missed", t);
+            default:    dsc_chk_event("repair-bound-missed", t);
+          endcase
+          if (view_hold[t]) dsc_chk_event(miss_event(due_kind[t], "walk-hold"), t);
+          else if (!view_line[t]) dsc_chk_event(miss_event(due_kind[t], "no-line"), t);
+          else if (view_eligible[t]) dsc_chk_event(miss_event(due_kind[t], "other-thread"), t);
           else if (!view_fits[t] && select_fits_first[t])
-            dsc_chk_event("repair-miss-wrong-path", int'(view_short[t]));
+            dsc_chk_event(miss_event(due_kind[t], "wrong-path"), int'(view_short[t]));
           else if (!view_fits[t]) begin
             short_late[t] <= 1'b1;
+            short_late_kind[t] <= due_kind[t];
             short_late_mask[t] <= view_short[t];
-          end else dsc_chk_event("repair-miss-other", int'(view_other_hold[t]));
-          if (bound_below_q[t] != '0) dsc_chk_event("repair-miss-bank-bound", int'(bound_below_q[t]));
+          end else dsc_chk_event(miss_event(due_kind[t], "other"), int'(view_other_hold[t]));
+          if (due_kind[t] == KindSingle && bound_below_q[t] != '0)
+            dsc_chk_event("repair-miss-bank-bound", int'(bound_below_q[t]));
         end
         if (short_late[t]) begin
-          if (select_fits_first[t]) dsc_chk_event("repair-miss-wrong-path", int'(short_late_mask[t]));
-          else dsc_chk_event("repair-miss-stall", int'(short_late_mask[t]));
+          if (select_fits_first[t])
+            dsc_chk_event(miss_event(short_late_kind[t], "wrong-path"), int'(short_late_mask[t]));
+          else dsc_chk_event(miss_event(short_late_kind[t], "stall"), int'(short_late_mask[t]));
         end
       end
     end
