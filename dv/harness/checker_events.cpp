@@ -27,6 +27,74 @@ uint64_t total(const Histogram &histogram) {
   return n;
 }
 
+uint64_t total_of(const std::map<std::string, Histogram> &events, const std::string &name) {
+  auto found = events.find(name);
+  return found == events.end() ? 0 : total(found->second);
+}
+
+// Checks of thread select's room for a repair's first uop, by bit of the
+// checker's mask
+const char *const RoomChecks[] = {"integer tags", "FP tags",      "bank 0",       "bank 1",
+                                  "banks 0 and 1", "bank 2",      "bank 3",       "load credits",
+                                  "store credits", "ROB rows",    "scheduler cap"};
+
+std::string room_text(int mask) {
+  std::string text;
+  for (unsigned bit = 0; bit < sizeof(RoomChecks) / sizeof(RoomChecks[0]); bit++) {
+    if (!(mask >> bit & 1)) continue;
+    if (!text.empty()) text += " + ";
+    text += RoomChecks[bit];
+  }
+  return text.empty() ? "none" : text;
+}
+
+// Misses of the repair bound by kind of repair and cause. A stall is a back-end
+// stall of the thread's older uops; every other cause is a defect, which the
+// checker's assertions also fail.
+void report_repair_misses(const std::map<std::string, Histogram> &events) {
+  struct Kind {
+    const char *name;
+    const char *checked;
+    const char *missed;
+    const char *prefix;
+  };
+  const Kind kinds[] = {
+      {"single", "repair-bound", "repair-bound-missed", "repair-miss-"},
+      {"first of a pair", "repair-bound-first-of-two", "repair-bound-first-missed", "pair-first-miss-"},
+      {"second of a pair", "repair-bound-second-of-two", "repair-bound-second-missed", "pair-second-miss-"},
+  };
+  const char *const causes[] = {"stall", "wrong-path", "walk-hold", "no-line", "other-thread", "other"};
+  const int widths[] = {8, 10, 9, 8, 12, 8};
+  std::printf("Repair-bound misses by cause\n");
+  std::printf("  %-18s %8s %8s %8s %10s %9s %8s %12s %8s\n", "repair", "checked", "missed", "stall", "wrong-path",
+              "walk-hold", "no-line", "other-thread", "other");
+  std::string summary;
+  for (const Kind &kind : kinds) {
+    uint64_t checked = total_of(events, kind.checked);
+    uint64_t missed = total_of(events, kind.missed);
+    std::printf("  %-18s %8" PRIu64 " %8" PRIu64, kind.name, checked, missed);
+    uint64_t stalls = 0;
+    for (unsigned i = 0; i < sizeof(causes) / sizeof(causes[0]); i++) {
+      uint64_t n = total_of(events, std::string(kind.prefix) + causes[i]);
+      if (i == 0) stalls = n;
+      std::printf(" %*" PRIu64, widths[i], n);
+    }
+    std::printf("\n");
+    for (const char *cause : {"stall", "wrong-path"}) {
+      auto found = events.find(std::string(kind.prefix) + cause);
+      if (found == events.end()) continue;
+      for (const auto &[mask, count] : found->second) {
+        std::printf("    %-16s %8" PRIu64 "   short of %s\n", cause, count, room_text(mask).c_str());
+      }
+    }
+    char part[160];
+    std::snprintf(part, sizeof(part), "%s%s %" PRIu64 " of %" PRIu64 " (%" PRIu64 " stalls)", summary.empty() ? "" : "; ",
+                  kind.name, missed, checked, stalls);
+    summary += part;
+  }
+  std::printf("  repair-bound misses: %s\n", summary.c_str());
+}
+
 }  // namespace
 
 // ---------------------------------------------------------------------------
@@ -42,6 +110,7 @@ void Neighborhood::report_checker_events() {
     for (const auto &[value, count] : histogram) std::printf(" %d:%" PRIu64, value, count);
     std::printf("\n");
   }
+  report_repair_misses(events);
   auto count = [&events](const std::string &name) {
     auto found = events.find(name);
     return found == events.end() ? 0 : total(found->second);

@@ -75,6 +75,23 @@ unsigned bank_of(Fu fu) {
   }
 }
 
+// Each thread's x1 to x31 hold a tag of its share, so the rest are free when
+// nothing is in flight
+constexpr unsigned FreeIntTags = IntTagsPerThread - 31;
+
+// A bundle in R1 in repair cycle 2 has its loads announced on the LSQ port in
+// cycle 4, counted as the harness counts the resolution's cycle
+constexpr uint64_t FirstDispatchCycle = 4;
+
+// a followed repair whose first correct-path uop is not dispatched by then is
+// counted as lost
+constexpr uint64_t FollowLimit = 64;
+
+bool int_writer(const DynUop &u) {
+  const AregRef &d = u.path.uop.dst;
+  return d.valid && !d.fp && d.num != 0;
+}
+
 uint64_t total(const std::map<uint64_t, uint64_t> &histogram) {
   uint64_t n = 0;
   for (const auto &bin : histogram) n += bin.second;
@@ -595,6 +612,31 @@ void Neighborhood::recovery_presented(const PinsIn &in, const bool *mispredicts)
       r.first_exit_in_rename += waiting;
     }
 
+    // A single trace-exit repair is followed to its first correct-path
+    // dispatch. The wrong path's writers are counted as delivered, and apart
+    // as the ports prove them dispatched.
+    Recovery::Followed &f = r.followed[k];
+    f.armed = found && !ignored && branch->trace && in.res[k].ckpt.valid && !(mispredicts[0] && mispredicts[1]);
+    if (f.armed) {
+      f.resolution = cycle_;
+      f.branch = branch;
+      f.older_writers = 0;
+      f.older_loads = 0;
+      f.wrong_writers = 0;
+      f.wrong_dispatched = 0;
+      bool after = false;
+      for (const DynPtr &u : t.flight) {
+        if (!after) {
+          f.older_writers += int_writer(*u);
+          f.older_loads += u->path.uop.fu == Fu::Load || u->path.uop.fu == Fu::Amo;
+        } else {
+          f.wrong_writers += int_writer(*u);
+          f.wrong_dispatched += int_writer(*u) && u->dispatch_seen;
+        }
+        after |= u == branch;
+      }
+    }
+
     // the probe's subject
     if (options_.repair_probe && r.phase == Recovery::Phase::Armed && r.subject[k]) {
       r.trace[k] = branch->trace;
@@ -751,6 +793,68 @@ void Neighborhood::recovery_observe(const PinsIn &in, const PinsOut &out) {
   }
 
   if (!trace_ports_) return;
+
+  // Followed repairs: the request taken in cycle 0, a hit and the partial
+  // flush in cycle 1, then the first correct-path uop's dispatch. A load is
+  // dispatched when the LSQ port announces it.
+  for (unsigned k = 0; k < NumThreads; k++) {
+    Recovery::Followed &f = r.followed[k];
+    if (!f.armed) continue;
+    if (out.flush_valid[k] && out.flush_all[k]) {
+      f.armed = false;
+      continue;
+    }
+    if (cycle_ == f.resolution) {
+      f.armed = presented_request_ && presented_request_thread_ == k && out.treq_ready[k];
+      continue;
+    }
+    if (cycle_ == f.resolution + 1) {
+      f.armed = out.tresp_valid && out.tresp_thread == k && out.tresp_hit && out.flush_valid[k];
+      if (f.armed) r.followed_total++;
+      continue;
+    }
+    const ThreadState &t = threads_[k];
+    DynPtr first;
+    for (const DynPtr &u : t.flight) {
+      if (u->position > f.branch->position && u->generation >= f.branch->redirect_generation) {
+        first = u;
+        break;
+      }
+    }
+    if (f.branch->squashed) {
+      f.armed = false;
+      r.followed_lost++;
+      continue;
+    }
+    if (first && first->path.uop.fu != Fu::Load) {
+      f.armed = false;
+      r.followed_other_first++;
+      continue;
+    }
+    bool held = f.older_writers <= 1 && f.older_loads == 0 && f.wrong_writers >= FreeIntTags;
+    if (first && first->dispatch_known) {
+      f.armed = false;
+      uint64_t delay = first->dispatch_cycle - f.resolution;
+      r.first_load_dispatch[delay]++;
+      r.wrong_writers_seen[f.wrong_dispatched]++;
+      r.older_writers_seen[f.older_writers]++;
+      if (!held) continue;
+      r.tags_held++;
+      r.tags_held_dispatch[delay]++;
+      if (delay > FirstDispatchCycle) {
+        r.tags_held_late++;
+        check("repair dispatch with the wrong path holding the tags").failed = true;
+        fail(k, "first correct-path load %s dispatched in cycle %" PRIu64 " of a repair whose wrong path holds %u"
+                " integer writers (%u shown dispatched), %u held by older uops, expected cycle %" PRIu64,
+             uop_text(first).c_str(), delay, f.wrong_writers, f.wrong_dispatched, f.older_writers, FirstDispatchCycle);
+      }
+      continue;
+    }
+    if (cycle_ > f.resolution + FollowLimit) {
+      f.armed = false;
+      r.followed_lost++;
+    }
+  }
 
   // Invalidate meeting an F2 read and a fill. A claimed fill is dropped
   // without a notice, so the harness keeps the retired decode blocks without
@@ -995,6 +1099,7 @@ void Neighborhood::recovery_report() {
                                                " with every bank held"},
       {"full-flush-both", full_flush_both, "full flushes of each thread with every bank of both threads held"},
       {"full-flush-alone", full_flush_alone, "full flushes with every bank held and the other thread finished"},
+      {"wrong-path-tags", r.tags_held, "repairs whose wrong path holds the free integer tags, first uop a load"},
   };
   std::printf("  %-34s %10" PRIu64 " (%" PRIu64 " with later trace uops not dispatched)\n",
               "exits at a trace's first branch", r.first_exit, r.first_exit_in_rename);
@@ -1013,6 +1118,23 @@ void Neighborhood::recovery_report() {
       std::printf("  %-34s %10" PRIu64 " to %" PRIu64 "\n", "  cycles after the walked branch", r.mid_walk_earliest,
                   r.mid_walk_latest);
     }
+  }
+  if (trace_ports_) {
+    std::printf("  %-34s %10" PRIu64 " (%" PRIu64 " with another first uop than a load, %" PRIu64
+                " not followed to the end)\n",
+                "single repairs hit in cycle 1", r.followed_total, r.followed_other_first, r.followed_lost);
+    std::printf("  %-34s %10" PRIu64 "   by cycle of dispatch:", "  first uop a load", total(r.first_load_dispatch));
+    for (const auto &[cycle, count] : r.first_load_dispatch) std::printf(" %" PRIu64 ":%" PRIu64, cycle, count);
+    std::printf("\n");
+    std::printf("  %-34s %10" PRIu64 "   %" PRIu64 " dispatched after cycle %" PRIu64 ", by cycle:",
+                "  of these, tags held by wrong path", r.tags_held, r.tags_held_late, FirstDispatchCycle);
+    for (const auto &[cycle, count] : r.tags_held_dispatch) std::printf(" %" PRIu64 ":%" PRIu64, cycle, count);
+    std::printf("\n");
+    std::printf("  %-34s %10s   wrong-path writers shown dispatched:", "  first uop a load, by writers", "");
+    for (const auto &[writers, count] : r.wrong_writers_seen) std::printf(" %u:%" PRIu64, writers, count);
+    std::printf("; older writers:");
+    for (const auto &[writers, count] : r.older_writers_seen) std::printf(" %u:%" PRIu64, writers, count);
+    std::printf("\n");
   }
   std::printf("  %-34s %10" PRIu64 " (%" PRIu64 " in mid-trace after a later uop completed)\n", "traps at trace uops",
               r.trace_traps, r.trap_mid_trace);

@@ -103,6 +103,30 @@ struct Neighborhood::Recovery {
   std::array<DynPtr, NumThreads> previous_branch{};
   std::array<uint64_t, NumThreads> previous_cycle{};
 
+  // Single trace-exit repairs whose request is taken in cycle 0 and hits in
+  // cycle 1, followed to the dispatch of their first correct-path uop
+  struct Followed {
+    bool armed = false;
+    uint64_t resolution = 0;
+    DynPtr branch;
+    unsigned older_writers = 0;
+    unsigned older_loads = 0;
+    unsigned wrong_writers = 0;
+    unsigned wrong_dispatched = 0;
+  };
+  std::array<Followed, NumThreads> followed{};
+  uint64_t followed_total = 0;
+  uint64_t followed_other_first = 0;
+  uint64_t followed_lost = 0;
+  std::map<uint64_t, uint64_t> first_load_dispatch;
+
+  // of these, repairs whose wrong path holds the thread's free integer tags
+  uint64_t tags_held = 0;
+  uint64_t tags_held_late = 0;
+  std::map<uint64_t, uint64_t> tags_held_dispatch;
+  std::map<unsigned, uint64_t> wrong_writers_seen;
+  std::map<unsigned, uint64_t> older_writers_seen;
+
   // corner cases
   uint64_t first_exit = 0;
   uint64_t first_exit_in_rename = 0;
