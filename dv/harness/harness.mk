@@ -26,7 +26,7 @@ RISCV_COMMON    := $(RISCV_CRT0) $(CASES_DIR)/link.ld $(CASES_DIR)/test.h $(CASE
 LOOP_BODIES     := 5 9 13 16 24
 C_PROGRAMS      := qsort sha fp branchy chase longmix
 ASM_PROGRAMS    := trap fencei rvc farjump branch3 indirect chains shadow trapmid firstexit asid fencefill robfill \
-                   repairloop aluchain wrongfill flushfill
+                   repairloop aluchain wrongfill flushfill tagfill bankfill
 BRANCHY_STEPS   := 700 1000
 LONGMIX_ROUNDS  := 1 3
 REPAIR_PASSES   := 3000

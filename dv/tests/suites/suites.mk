@@ -242,6 +242,22 @@ $(eval $(call top_suite,repair-wrong-path,--t0 $(P)/wrongfill.elf --t1 $(P)/wron
   --divide-latency 30 --expect-event repair-banks-full --expect-event repair-bound --expect-event repair-bank-bound \
   --fail-on-event repair-bound-missed --fail-on-event repair-miss-wrong-path,48))
 
+# thread 0 alone on a branch behind a divide, whose wrong path waits for a
+# later divide, so that at a wrong turn the thread's part of banks 0 and 1 is
+# full of wrong-path ALU uops by the entries held, while the entries that
+# survive the squash leave room; each such repair has its bundle in R1 by
+# cycle 2
+$(eval $(call top_suite,repair-bank-share,--t0 $(P)/bankfill.elf --spike --seed 50 --mispredict 0.1 --divide-latency 30 \
+  --rob-cap0 53 --sched-cap0 127 --expect-event repair-share-full --expect-event repair-bound --expect-event repair-bank-bound \
+  --fail-on-event repair-bound-missed,50))
+
+# thread 0 alone on a branch behind a divide chain, whose arms are a load and
+# eleven independent writers, so that at a wrong turn the wrong path holds the
+# thread's free integer tags while its older uops hold at most one and no load
+# credit; the first correct-path load is announced on the LSQ port in cycle 4
+$(eval $(call top_suite,repair-wrong-path-tags,--t0 $(P)/tagfill.elf --spike --seed 49 --mispredict 0.3 --divide-latency 24 \
+  --rob-cap0 53 --expect-corner wrong-path-tags --expect-event repair-bound --fail-on-event repair-bound-missed,49))
+
 # mispredicts of both threads in one cycle on one-trace loops, timed apart,
 # with the lookup order of each pair checked
 $(eval $(call top_suite,repair-pairs,--t0 $(P)/repairloop.elf --t1 $(P)/repairloop.elf --spike --seed 43 --mispredict 0.06 \
