@@ -66,6 +66,12 @@ void report_repair_misses(const std::map<std::string, Histogram> &events) {
   const char *const causes[] = {"stall", "wrong-path", "walk-hold", "no-line", "other-thread", "other"};
   const int widths[] = {8, 10, 9, 8, 12, 8};
   std::printf("Repair-bound misses by cause\n");
+  uint64_t seen = 0;
+  for (const Kind &kind : kinds) seen += total_of(events, kind.checked) + total_of(events, kind.missed);
+  if (seen == 0) {
+    std::printf("  no repair checked\n");
+    return;
+  }
   std::printf("  %-18s %8s %8s %8s %10s %9s %8s %12s %8s\n", "repair", "checked", "missed", "stall", "wrong-path",
               "walk-hold", "no-line", "other-thread", "other");
   std::string summary;

@@ -841,12 +841,15 @@ void Neighborhood::recovery_observe(const PinsIn &in, const PinsOut &out) {
       if (!held) continue;
       r.tags_held++;
       r.tags_held_dispatch[delay]++;
-      if (delay > FirstDispatchCycle) {
-        r.tags_held_late++;
-        check("repair dispatch with the wrong path holding the tags").failed = true;
-        fail(k, "first correct-path load %s dispatched in cycle %" PRIu64 " of a repair whose wrong path holds %u"
-                " integer writers (%u shown dispatched), %u held by older uops, expected cycle %" PRIu64,
-             uop_text(first).c_str(), delay, f.wrong_writers, f.wrong_dispatched, f.older_writers, FirstDispatchCycle);
+      if (delay > FirstDispatchCycle && r.tags_held_late++ == 0) {
+        char text[400];
+        std::snprintf(text, sizeof(text),
+                      "cycle %" PRIu64 " thread %u: first correct-path load %s dispatched in cycle %" PRIu64
+                      " of a repair whose wrong path holds %u integer writers (%u shown dispatched), %u held by older"
+                      " uops, expected cycle %" PRIu64,
+                      cycle_, k, uop_text(first).c_str(), delay, f.wrong_writers, f.wrong_dispatched, f.older_writers,
+                      FirstDispatchCycle);
+        r.tags_held_first_late = text;
       }
       continue;
     }
@@ -1181,6 +1184,15 @@ void Neighborhood::recovery_report() {
       fail(NoCheck, "no walk sampled, so the walk rate is not measured");
     }
     if (r.walk_short) c.failed = true;
+  }
+  if (r.tags_held) {
+    Check &c = check("repair dispatch with the wrong path holding the tags");
+    if (r.tags_held_late) {
+      c.failed = true;
+      fail(NoCheck, "%" PRIu64 " of %" PRIu64 " repairs whose wrong path holds the free integer tags dispatched their"
+                    " first correct-path load after cycle %" PRIu64 ", the first at %s",
+           r.tags_held_late, r.tags_held, FirstDispatchCycle, r.tags_held_first_late.c_str());
+    }
   }
   for (const std::string &name : options_.expect_corners) {
     Check &c = check("corner " + name);

@@ -123,6 +123,7 @@ struct Neighborhood::Recovery {
   // of these, repairs whose wrong path holds the thread's free integer tags
   uint64_t tags_held = 0;
   uint64_t tags_held_late = 0;
+  std::string tags_held_first_late;
   std::map<uint64_t, uint64_t> tags_held_dispatch;
   std::map<unsigned, uint64_t> wrong_writers_seen;
   std::map<unsigned, uint64_t> older_writers_seen;
