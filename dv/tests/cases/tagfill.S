@@ -58,8 +58,15 @@ main:
   xori a3, a6, 11
   xori a4, a6, 12
   addi s5, s5, 1
+# Five more writers after the join leave the thread no free tag when the
+# branch resolves, where without them a few remain that no bundle fits.
 3:
   addi t1, t1, -1
+  addi a1, a6, 1
+  addi a1, a6, 2
+  addi a1, a6, 3
+  addi a1, a6, 4
+  addi a1, a6, 5
   beqz t1, 5f
   jr s11
 
