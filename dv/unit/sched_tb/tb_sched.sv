@@ -315,17 +315,19 @@ module tb_sched;
 
   // Broadcast offset, or -1 for uops that use the late-wakeup port
   function automatic int bc_off(fu_e fu);
-    /*verilator no_inline_task*/
-    case (lat_class(fu))
-      LatClassLate: return -1;
-      default: return bcast_offset(lat_class(fu));
-    endcase
+    int offset;
+    lat_class_e lat;
+    lat = lat_class(fu);
+    offset = lat == LatClassLate ? -1 : bcast_offset(lat);
+    return offset;
   endfunction
 
   function automatic int comp_off(fu_e fu);
-    /*verilator no_inline_task*/
-    if (lat_class(fu) == LatClassLate) return -1;
-    return comp_offset(lat_class(fu));
+    int offset;
+    lat_class_e lat;
+    lat = lat_class(fu);
+    offset = lat == LatClassLate ? -1 : comp_offset(lat);
+    return offset;
   endfunction
 
   function automatic longint key(int cycle, int port);
