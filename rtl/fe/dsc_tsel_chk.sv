@@ -21,7 +21,9 @@ module dsc_tsel_chk
     input logic                                            policy_rr,
     input logic         [ NumThreads-1:0]                  line_for,
     input logic         [ NumThreads-1:0][            1:0] lines_free,
-    input logic         [ NumThreads-1:0]                  dec_ready
+    input logic         [ NumThreads-1:0]                  dec_ready,
+    input logic         [ NumThreads-1:0]                  repair_q,
+    input logic         [ NumThreads-1:0]                  front_for
 );
 
   default clocking cb @(posedge clk);
@@ -101,6 +103,11 @@ module dsc_tsel_chk
     // A line never arrives for a full queue
     a_line_room :
     assert property (line_for[t] && !clear[t] |-> lines_free[t] != 2'd0);
+
+    // Tags after the restore are counted without a bundle of the thread in R1
+    a_repair_r1_empty :
+    assert property (repair_q[t] |-> !front_for[t])
+    else $error("thread %0d has a bundle in R1 in repair cycle 1", t);
   end
 
 endmodule
@@ -122,5 +129,7 @@ bind dsc_tsel dsc_tsel_chk u_dsc_tsel_chk (
     .policy_rr   (ctrl_if.policy_rr),
     .line_for    (line_for),
     .lines_free  (lines_free),
-    .dec_ready   (dec_ready)
+    .dec_ready   (dec_ready),
+    .repair_q    (u_reserve.repair_q),
+    .front_for   (u_reserve.front_for)
 );

@@ -9,6 +9,10 @@ interface dsc_avail_if;
   logic [NumThreads-1:0][7:0]                          int_free;
   logic [NumThreads-1:0][7:0]                          fp_free;
 
+  // Free tags per thread and class once the repair heads are restored
+  logic [NumThreads-1:0][7:0]                          int_free_repair;
+  logic [NumThreads-1:0][7:0]                          fp_free_repair;
+
   // ROB rows in the shared pool, rows held, free slots in the tail row
   logic [RobRowWidth-1:0]                              rows_free;
   logic [NumThreads-1:0][RobRowWidth-1:0]              rows_used;
@@ -28,7 +32,9 @@ interface dsc_avail_if;
 
   modport free(
       output int_free,
-      output fp_free
+      output fp_free,
+      output int_free_repair,
+      output fp_free_repair
   );
 
   modport disp(
@@ -46,6 +52,8 @@ interface dsc_avail_if;
   modport tsel(
       input int_free,
       input fp_free,
+      input int_free_repair,
+      input fp_free_repair,
       input rows_free,
       input rows_used,
       input tail_slots,

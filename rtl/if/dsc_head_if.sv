@@ -10,15 +10,20 @@ interface dsc_head_if;
   logic [NumThreads-1:0]       restore;
   heads_t [NumThreads-1:0]     restore_head;
 
+  // Heads of the checkpoint named in the cycle before, as a repair restores them
+  heads_t [NumThreads-1:0]     repair_head;
+
   modport free(
       output head,
       input  restore,
-      input  restore_head
+      input  restore_head,
+      input  repair_head
   );
 
   modport ckpt(
       input  head,
       output restore,
-      output restore_head
+      output restore_head,
+      output repair_head
   );
 endinterface

@@ -649,6 +649,10 @@ module dsc_ckpt
       .overlap         (merge_overlap)
   );
 
+  // The free lists count their tags after the repair from these heads, for
+  // thread select in repair cycle 1
+  assign heads.repair_head = repair_heads;
+
   // ===========================================================================
   // Walk
   // ===========================================================================

@@ -66,8 +66,10 @@ module dsc_free
         .flush       (full_flush),
         .restore     (heads.restore[t]),
         .restore_ptr (heads.restore_head[t].int_ptr[IntPtrWidth-1:0]),
+        .repair_ptr  (heads.repair_head[t].int_ptr[IntPtrWidth-1:0]),
         .alloc_ptr   (int_alloc_ptr),
-        .free_count  (avail.int_free[t])
+        .free_count  (avail.int_free[t]),
+        .repair_free (avail.int_free_repair[t])
     );
 
     // =========================================================================
@@ -91,8 +93,10 @@ module dsc_free
         .flush       (full_flush),
         .restore     (heads.restore[t]),
         .restore_ptr (heads.restore_head[t].fp_ptr[FpPtrWidth-1:0]),
+        .repair_ptr  (heads.repair_head[t].fp_ptr[FpPtrWidth-1:0]),
         .alloc_ptr   (fp_alloc_ptr),
-        .free_count  (avail.fp_free[t])
+        .free_count  (avail.fp_free[t]),
+        .repair_free (avail.fp_free_repair[t])
     );
   end
 

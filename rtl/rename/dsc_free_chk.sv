@@ -13,6 +13,9 @@ module dsc_free_chk #(
     input logic [              2:0] commit_count,
     input logic                     flush,
     input logic                     restore,
+    input logic [$clog2(DEPTH)-1:0] restore_ptr,
+    input logic [$clog2(DEPTH)-1:0] repair_ptr,
+    input logic [              7:0] repair_free,
     input logic [$clog2(DEPTH)-1:0] alloc_q,
     input logic [$clog2(DEPTH)-1:0] commit_q,
     input logic [$clog2(DEPTH)-1:0] tail_q,
@@ -70,6 +73,14 @@ module dsc_free_chk #(
   a_flush_to_commit :
   assert property (flush |=> alloc_q == commit_q);
 
+  // Thread select counts a repairing thread's tags by the repair heads in
+  // repair cycle 1, and the list must hold at least that many after the
+  // restore
+  a_repair_free_held :
+  assert property (restore && !flush && restore_ptr == repair_ptr
+                   |=> int'(free_count) >= int'($past(repair_free)))
+  else $error("%0d free after the restore, %0d counted before it", free_count, $past(repair_free));
+
   // ===========================================================================
   // Reset
   // ===========================================================================
@@ -86,6 +97,9 @@ module dsc_free_chk #(
   c_restore :
   cover property (restore);
 
+  c_repair_below_free :
+  cover property (restore && restore_ptr == repair_ptr && repair_free > free_count);
+
 endmodule
 
 bind dsc_free_list dsc_free_chk #(
@@ -99,6 +113,9 @@ bind dsc_free_list dsc_free_chk #(
     .commit_count(commit_count),
     .flush       (flush),
     .restore     (restore),
+    .restore_ptr (restore_ptr),
+    .repair_ptr  (repair_ptr),
+    .repair_free (repair_free),
     .alloc_q     (alloc_q),
     .commit_q    (commit_q),
     .tail_q      (tail_q),

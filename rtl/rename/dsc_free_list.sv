@@ -28,8 +28,12 @@ module dsc_free_list
     input logic                     restore,
     input logic [$clog2(DEPTH)-1:0] restore_ptr,
 
+    // Head that a repair would restore
+    input logic [$clog2(DEPTH)-1:0] repair_ptr,
+
     output logic [$clog2(DEPTH)-1:0] alloc_ptr,
-    output logic [              7:0] free_count
+    output logic [              7:0] free_count,
+    output logic [              7:0] repair_free
 );
 
   localparam int PtrWidth = $clog2(DEPTH);
@@ -188,14 +192,20 @@ module dsc_free_list
   // Outputs
   // ===========================================================================
 
-  always_comb begin
+  function automatic logic [7:0] span(ptr_t from, ptr_t to);
     logic [PtrWidth:0] distance;
-    distance = {1'b0, tail_q} + (PtrWidth + 1)'(DEPTH) - {1'b0, alloc_q};
+    distance = {1'b0, to} + (PtrWidth + 1)'(DEPTH) - {1'b0, from};
     if (distance >= (PtrWidth + 1)'(DEPTH)) begin
       distance = distance - (PtrWidth + 1)'(DEPTH);
     end
-    free_count = 8'(distance);
-  end
+    return 8'(distance);
+  endfunction
+
+  assign free_count = span(alloc_q, tail_q);
+
+  // Tags free once the repair heads are restored. The tail only advances, so
+  // this count is never above the free count after the restore.
+  assign repair_free = span(repair_ptr, tail_q);
 
   assign alloc_ptr = alloc_q;
 
