@@ -159,6 +159,8 @@ module tb_dsc_free;
   int flush_thread;
   int restore_thread;
   int restore_back[2];
+  int repair_back[NumThreads][2];
+  longint repair_restores = 0;
 
   function automatic void drive_idle();
     alloc.pop            = 1'b0;
@@ -175,6 +177,7 @@ module tb_dsc_free;
     releases.fp_commits  = '0;
     heads.restore        = '0;
     heads.restore_head   = '0;
+    heads.repair_head    = '0;
     flush.valid          = '0;
     flush.all            = '0;
     flush.age            = '0;
@@ -261,10 +264,44 @@ module tb_dsc_free;
         end
       end
     end
+
+    // Repair heads over the allocations not yet committed, most of them those
+    // of the restore of this cycle
+    for (int t = 0; t < NumThreads; t++) begin
+      if (t == restore_thread && chance(80)) begin
+        heads.repair_head[t] = heads.restore_head[t];
+        repair_back[t] = restore_back;
+        repair_restores++;
+      end else begin
+        for (int c = 0; c < 2; c++) begin
+          int ptr;
+          repair_back[t][c] = rnd_range(0, allocated[t][c].size());
+          ptr = (alloc_ptr(t, c) + Share[c] - repair_back[t][c]) % Share[c];
+          if (c == 0) begin
+            heads.repair_head[t].int_ptr = 8'(ptr);
+          end else begin
+            heads.repair_head[t].fp_ptr = 8'(ptr);
+          end
+        end
+      end
+    end
   endfunction
 
   function automatic void check_outputs();
     for (int t = 0; t < NumThreads; t++) begin
+      // Free tags once the repair heads are restored
+      if (int'(avail.int_free_repair[t]) != free_fifo[t][0].size() + repair_back[t][0] ||
+          int'(avail.fp_free_repair[t]) != free_fifo[t][1].size() + repair_back[t][1]) begin
+        fail($sformatf(
+             "cycle %0d thread %0d free after the repair %0d/%0d, model %0d/%0d",
+             cycle,
+             t,
+             avail.int_free_repair[t],
+             avail.fp_free_repair[t],
+             free_fifo[t][0].size() + repair_back[t][0],
+             free_fifo[t][1].size() + repair_back[t][1]
+             ));
+      end
       if (avail.int_free[t] != 8'(free_fifo[t][0].size()) ||
           avail.fp_free[t] != 8'(free_fifo[t][1].size())) begin
         fail($sformatf(
@@ -495,6 +532,10 @@ module tb_dsc_free;
     repeat (2000) @(posedge clk);
     apply_reset(3);
     repeat (500) @(posedge clk);
+
+    if (repair_restores == 0) begin
+      fail("no restore of the repair heads");
+    end
 
     if (errors == 0) begin
       $display("PASS %s (seed %0d, %0d pops, %0d pushes, %0d full-rate cycles)", test_name, seed,
