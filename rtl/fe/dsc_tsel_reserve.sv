@@ -295,6 +295,7 @@ module dsc_tsel_reserve
   rows_t   [   BundleWidth-1:0]                                     lane_rows;
   amount_t                                                          dispatch_rows;
   logic    [    NumThreads-1:0]                                     repair_q;
+  logic    [    NumThreads-1:0]                                     rows_window_q;
   amount_t [    NumThreads-1:0]                                     rows_left_q;
   budget_t [    NumThreads-1:0]                                     pool_left_q;
 
@@ -333,18 +334,23 @@ module dsc_tsel_reserve
     end
   end
 
+  // The row bound also serves repair cycle 2, because the squashed rows are in
+  // the registered pool only from cycle 3
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      repair_q <= '0;
+      repair_q      <= '0;
+      rows_window_q <= '0;
     end else begin
-      repair_q <= repair;
+      repair_q      <= repair;
+      rows_window_q <= repair | repair_q;
     end
   end
 
   // The pool left is the pool of the resolution cycle with the thread's rows
   // beyond the bound added back and the other thread's bundle in D taken out.
   // The squashed rows are back in the registered pool in cycle 3, before the
-  // bundle picked in repair cycle 1 is in D.
+  // bundle picked in repair cycle 1 or 2 is in D. For cycle 2 the rows of the
+  // other thread's bundle in D in cycle 1 are taken out as well.
   for (genvar t = 0; t < NumThreads; t++) begin : g_left
     localparam int Other = NumThreads - 1 - t;
 
@@ -364,6 +370,8 @@ module dsc_tsel_reserve
         pool_left_q[t] <= budget_t'({2'b0, amount_t'(avail_if.rows_free)})
             + budget_t'({2'b0, amount_t'(rows_held)}) - budget_t'({2'b0, amount_t'(rows_left)})
             - (other_dispatch ? budget_t'({2'b0, dispatch_rows}) : '0);
+      end else if (repair_q[t] && other_dispatch) begin
+        pool_left_q[t] <= pool_left_q[t] - budget_t'({2'b0, dispatch_rows});
       end
     end
   end
@@ -582,6 +590,8 @@ module dsc_tsel_reserve
     amount_t                   rows_other;
     budget_t                   int_left;
     budget_t                   fp_left;
+    therm_t                    int_below;
+    therm_t                    fp_below;
     budget_t                   pair_left;
     budget_t                   repair_pair_left;
     logic                      repair_pair_usable;
@@ -619,6 +629,15 @@ module dsc_tsel_reserve
     assign rows_other = rows_for(fly[Other].uops, avail_if.tail_slots[Other]);
     assign int_left = remaining(amount_t'(avail_if.int_free[t]), own_int);
     assign fp_left = remaining(amount_t'(avail_if.fp_free[t]), own_fp);
+
+    // The wrong path's tags return only when the heads are restored in repair
+    // cycle 1, so in that cycle the tags are also judged by the counts after
+    // the restore, and each class fits when either count covers it. The
+    // thread has no bundle in R1 in that cycle.
+    assign int_below = below_budget(int_left)
+        & (repair_q[t] ? below_budget(budget_t'({2'b0, avail_if.int_free_repair[t]})) : '1);
+    assign fp_below = below_budget(fp_left)
+        & (repair_q[t] ? below_budget(budget_t'({2'b0, avail_if.fp_free_repair[t]})) : '1);
     assign pair_left = remaining(
         amount_t'(avail_if.bank_free[0][t]) + amount_t'(avail_if.bank_free[1][t]), both.pair
     );
@@ -683,8 +702,8 @@ module dsc_tsel_reserve
       pair_below,
       bank_below[1],
       bank_below[0],
-      below_budget(fp_left),
-      below_budget(int_left)
+      fp_below,
+      int_below
     };
     // Banks 0 and 1 are overdrawn only by the count of every ALU uop in flight
     // against both, and their sum checks the ALU uops, so a bundle without a
@@ -697,8 +716,8 @@ module dsc_tsel_reserve
       pair_overdrawn,
       1'b0,
       1'b0,
-      fp_left[9],
-      int_left[9]
+      fp_left[9] && !repair_q[t],
+      int_left[9] && !repair_q[t]
     };
 
     for (genvar k = 0; k < BundleWidth; k++) begin : g_flag
@@ -761,13 +780,14 @@ module dsc_tsel_reserve
       assign free_ok_open = rows_own_open + rows_other <= amount_t'(avail_if.rows_free);
       assign free_ok_cut = rows_own_cut + rows_other <= amount_t'(avail_if.rows_free);
 
-      // In repair cycle 1 the cap and the pool are also judged by the bound of
-      // the repair, from registers, and each passes when either judgement does.
-      // The bound takes the tail row as closed, as the flush leaves it.
-      assign repair_cap_ok = repair_q[t] && within_cap(
+      // In repair cycles 1 and 2 the cap and the pool are also judged by the
+      // bound of the repair, from registers, and each passes when either
+      // judgement does. The bound takes the tail row as closed, as the flush
+      // leaves it.
+      assign repair_cap_ok = rows_window_q[t] && within_cap(
           rows_left_q[t] + rows_own_cut, rob_cap, amount_t'(RobCapFloor), amount_t'(RobCapCeiling)
       );
-      assign repair_free_ok = repair_q[t]
+      assign repair_free_ok = rows_window_q[t]
           && (budget_t'({2'b0, rows_own_cut + rows_other}) <= pool_left_q[t]);
       assign rob_ok = tail_drop[t]
           ? ((cap_ok_cut || repair_cap_ok) && (free_ok_cut || repair_free_ok))

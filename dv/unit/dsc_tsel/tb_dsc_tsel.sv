@@ -136,7 +136,9 @@ module tb_dsc_tsel;
   int n_sum_fit;
   int n_prefix;
   int n_row_bound;
+  int n_row_bound_late;
   int n_bank_bound;
+  int n_tag_bound;
   int n_uops_thread[NumThreads];
   int n_refused[NumThreads];
 
@@ -266,14 +268,16 @@ module tb_dsc_tsel;
   // the thread's held rows, with the rows of the lanes up to the last one naming
   // it, whenever a bundle naming it is in D. A repair of cycle 0 registers the
   // smaller of that record and the held rows, and the pool with the rows beyond
-  // that bound added back and the other thread's bundle in D taken out. In
-  // repair cycle 1 the cap and the pool pass by either count. With
+  // that bound added back and the other thread's bundle in D taken out, and
+  // again in cycle 1. In repair cycles 1 and 2 the cap and the pool pass by
+  // either count. With
   // no_row_bound set the bound is not used, which only the count of picks that
   // need it reads.
   localparam int RecordNone = 2 ** (RobRowWidth + 1) - 1;
 
   int m_rows_record[NumThreads][CkptsPerThread][TraceExits];
   bit m_repair_q[NumThreads];
+  bit m_rows_window[NumThreads];
   int m_rows_left[NumThreads];
   int m_pool_left[NumThreads];
   bit no_row_bound;
@@ -296,6 +300,9 @@ module tb_dsc_tsel;
   int m_other_held[NumThreads][BoundBanks];
   bit no_bank_bound;
 
+  // With no_tag_bound set, a repair's tags are judged by the free counts alone
+  bit no_tag_bound;
+
   function automatic bit bank_bound_usable(int t, int b);
     return bank_room(m_bank_left[t][b], m_other_held[t][b]) >= 0
         && bank_room(m_other_held[t][b], m_bank_left[t][b]) >= 0;
@@ -314,7 +321,7 @@ module tb_dsc_tsel;
     int o = 1 - t;
     need_t own, other;
     int r1_int, r1_fp, rows_own, rows_other, rows_open, rows_cut, tail_own, f0, f1;
-    bit bound, cap_bound, pool_bound, pair_bound;
+    bit bound, cap_bound, pool_bound, pair_bound, tag_bound;
     int pair_own, pair_other;
     own = '{default: 0};
     other = '{default: 0};
@@ -344,8 +351,13 @@ module tb_dsc_tsel;
         other.fpu += m_flight[s].need.fpu;
       end
     end
-    if (r1_int + n.int_dsts > int'(avail_if.int_free[t])) return 0;
-    if (r1_fp + n.fp_dsts > int'(avail_if.fp_free[t])) return 0;
+    // In repair cycle 1 the counts after the restore of the repair heads
+    // also cover the tags
+    tag_bound = m_repair_q[t] && !no_tag_bound;
+    if (r1_int + n.int_dsts > int'(avail_if.int_free[t]) &&
+        !(tag_bound && r1_int + n.int_dsts <= int'(avail_if.int_free_repair[t]))) return 0;
+    if (r1_fp + n.fp_dsts > int'(avail_if.fp_free[t]) &&
+        !(tag_bound && r1_fp + n.fp_dsts <= int'(avail_if.fp_free_repair[t]))) return 0;
     // Dispatch closes a thread's tail row at its flush, so a bundle picked in
     // the flush cycle starts a new row
     tail_own = flush_if.valid[t] ? 0 : int'(avail_if.tail_slots[t]);
@@ -353,7 +365,7 @@ module tb_dsc_tsel;
     rows_other = rows_for(other.uops, int'(avail_if.tail_slots[o]));
     rows_open = rows_for(own.uops + n.uops, int'(avail_if.tail_slots[t]));
     rows_cut = rows_for(own.uops + n.uops, 0);
-    bound = m_repair_q[t] && !no_row_bound;
+    bound = m_rows_window[t] && !no_row_bound;
     cap_bound = bound && m_rows_left[t] + rows_cut <= rob_cap(t);
     pool_bound = bound && rows_cut + rows_other <= m_pool_left[t];
     if (int'(avail_if.rows_used[t]) + rows_own > rob_cap(t) && !cap_bound) begin
@@ -418,6 +430,7 @@ module tb_dsc_tsel;
       m_bvalid = 0;
       for (int t = 0; t < NumThreads; t++) begin
         m_repair_q[t] = 0;
+        m_rows_window[t] = 0;
         for (int c = 0; c < CkptsPerThread; c++) begin
           for (int e = 0; e < TraceExits; e++) m_rows_record[t][c][e] = RecordNone;
           for (int b = 0; b < BoundBanks; b++) m_bank_record[t][c][b] = BankRecordNone;
@@ -557,7 +570,10 @@ module tb_dsc_tsel;
 
       // A repair pick that only the bound of its ROB rows lets through
       no_row_bound = 1;
-      if (sel && !fits(pick, need[pick])) n_row_bound++;
+      if (sel && !fits(pick, need[pick])) begin
+        n_row_bound++;
+        if (!m_repair_q[pick]) n_row_bound_late++;
+      end
       no_row_bound = 0;
 
       // A repair pick that only the bound of its bank entries lets through
@@ -565,19 +581,27 @@ module tb_dsc_tsel;
       if (sel && !fits(pick, need[pick])) n_bank_bound++;
       no_bank_bound = 0;
 
+      // A repair pick that only the tag counts after the restore let through
+      no_tag_bound = 1;
+      if (sel && !fits(pick, need[pick])) n_tag_bound++;
+      no_tag_bound = 0;
+
       // Row bound of this cycle's repairs, then the records of the bundle in D
       for (int t = 0; t < NumThreads; t++) begin
         automatic int o = 1 - t;
         automatic int held = int'(avail_if.rows_used[t]);
         automatic int recorded;
         automatic int other_rows = 0;
-        m_repair_q[t] = resolve_if.early_valid[t] && resolve_if.early_res[t].mispredict &&
-                        resolve_if.early_res[t].ckpt.valid;
+        automatic bit repair_now = resolve_if.early_valid[t] && resolve_if.early_res[t].mispredict &&
+                                   resolve_if.early_res[t].ckpt.valid;
+        if (rename_if.valid && int'(rename_if.thread) == o)
+          other_rows = rows_for($countones(rename_if.lane_valid), int'(avail_if.tail_slots[o]));
+        if (m_repair_q[t] && !repair_now) m_pool_left[t] -= other_rows;
+        m_rows_window[t] = m_repair_q[t] || repair_now;
+        m_repair_q[t] = repair_now;
         if (m_repair_q[t]) begin
           recorded = m_rows_record[t][resolve_if.early_res[t].ckpt.id][resolve_if.early_res[t].ckpt.exit];
           m_rows_left[t] = (recorded < held) ? recorded : held;
-          if (rename_if.valid && int'(rename_if.thread) == o)
-            other_rows = rows_for($countones(rename_if.lane_valid), int'(avail_if.tail_slots[o]));
           m_pool_left[t] = int'(avail_if.rows_free) + held - m_rows_left[t] - other_rows;
           for (int b = 0; b < BoundBanks; b++) begin
             automatic int bank_recorded = m_bank_record[t][resolve_if.early_res[t].ckpt.id][b];
@@ -709,6 +733,7 @@ module tb_dsc_tsel;
   bit       tight = 0;
   bit       repair_rows = 0;
   bit       repair_banks = 0;
+  bit       repair_tags = 0;
 
   function automatic tline_t random_line(int count);
     tline_t line;
@@ -756,6 +781,8 @@ module tb_dsc_tsel;
     for (int t = 0; t < NumThreads; t++) begin
       avail_if.int_free[t] = plenty ? 8'd97 : 8'($urandom_range(0, 12));
       avail_if.fp_free[t] = plenty ? 8'd64 : 8'($urandom_range(0, 8));
+      avail_if.int_free_repair[t] = plenty ? 8'd97 : 8'($urandom_range(0, 12));
+      avail_if.fp_free_repair[t] = plenty ? 8'd64 : 8'($urandom_range(0, 8));
       avail_if.rows_used[t] = plenty ? 6'd0 : 6'($urandom_range(0, 30));
       avail_if.tail_slots[t] = 3'($urandom_range(0, 4));
       avail_if.sched_used[t] = plenty ? 7'd0 : 7'($urandom_range(0, 50));
@@ -858,7 +885,16 @@ module tb_dsc_tsel;
       end
       avail_if.rows_free = 6'($urandom_range(0, 2));
     end
-    if (repair_rows || repair_banks) begin
+    // Few tags free against more once the repair heads are restored
+    if (repair_tags) begin
+      for (int t = 0; t < NumThreads; t++) begin
+        avail_if.int_free[t] = 8'($urandom_range(0, 2));
+        avail_if.fp_free[t] = 8'($urandom_range(0, 2));
+        avail_if.int_free_repair[t] = 8'($urandom_range(0, 12));
+        avail_if.fp_free_repair[t] = 8'($urandom_range(0, 8));
+      end
+    end
+    if (repair_rows || repair_banks || repair_tags) begin
       for (int t = 0; t < NumThreads; t++) begin
         resolve_if.early_res[t].ckpt.valid = $urandom_range(0, 3) != 0;
         resolve_if.early_res[t].ckpt.id = ckpt_id_t'($urandom_range(0, 3));
@@ -1198,17 +1234,21 @@ module tb_dsc_tsel;
   // cycle 1 when the record of its branch's exit leaves room for the bundle
   task automatic case_repair_rows();
     int bound_fits;
+    int late_fits;
     full_lines(2'b01);
     resolve_rate = 30;
     set_avail(1);
     repair_rows = 1;
     bound_fits = n_row_bound;
+    late_fits = n_row_bound_late;
     run(3000);
     repair_rows = 0;
     rename_if.valid = 0;
     resolve_if.early_res = '0;
     if (n_row_bound == bound_fits) fail("no repair pick that only the bound of its ROB rows let through");
-    $display("repair rows: %0d picks by the bound", n_row_bound - bound_fits);
+    if (n_row_bound_late == late_fits) fail("no pick in repair cycle 2 that only the bound of its ROB rows let through");
+    $display("repair rows: %0d picks by the bound, %0d of them in cycle 2", n_row_bound - bound_fits,
+             n_row_bound_late - late_fits);
     end_case();
   endtask
 
@@ -1228,6 +1268,25 @@ module tb_dsc_tsel;
     set_avail(1);
     if (n_bank_bound == bound_fits) fail("no repair pick that only the bound of its bank entries let through");
     $display("repair banks: %0d picks by the bound", n_bank_bound - bound_fits);
+    end_case();
+  endtask
+
+  // A repairing thread short of free tags is picked in repair cycle 1 when
+  // the counts after the restore of its repair heads cover the bundle
+  task automatic case_repair_tags();
+    int bound_fits;
+    full_lines(2'b01);
+    resolve_rate = 30;
+    set_avail(1);
+    repair_tags = 1;
+    bound_fits = n_tag_bound;
+    run(3000);
+    repair_tags = 0;
+    rename_if.valid = 0;
+    resolve_if.early_res = '0;
+    set_avail(1);
+    if (n_tag_bound == bound_fits) fail("no repair pick that only the tag counts after the restore let through");
+    $display("repair tags: %0d picks by the counts after the restore", n_tag_bound - bound_fits);
     end_case();
   endtask
 
@@ -1266,6 +1325,7 @@ module tb_dsc_tsel;
     case_repair_prefix();
     case_repair_rows();
     case_repair_banks();
+    case_repair_tags();
 
     // Random mixes
     for (int phase = 0; phase < 8; phase++) begin
