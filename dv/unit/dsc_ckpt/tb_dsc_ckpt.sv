@@ -1205,6 +1205,16 @@ module tb_dsc_ckpt;
            expected_heads
            ));
     end
+    // The free lists count a repair's tags from these heads in the same cycle
+    if (heads.repair_head[t] != expected_heads) begin
+      fail($sformatf(
+           "cycle %0d thread %0d: repair heads %0h, model %0h",
+           cycle,
+           t,
+           heads.repair_head[t],
+           expected_heads
+           ));
+    end
   endfunction
 
   always @(negedge clk) begin
