@@ -171,17 +171,20 @@ No.   Failing case                                  Severity  Fix or reason for 
                                                               cycle 3 stays a missed target for that case,  a_repair_bound_second, which the
                                                               listed in the known issues with its figure.   repair-pairs suite fails on.
 23    A single repair's own wrong-path uops hold    High      Thread select judges a repairing thread's     Top-level repair-wrong-path suite (smt2), a
-      its bank entries until the squash of cycle 1            ROB rows in repair cycle 1 by a record, per   branch behind a divide chain whose wrong
-      and its ROB rows until they return in cycle             checkpoint exit, of the rows held up to the   path fills banks 0 and 1, which counts such
-      2, so thread select finds no room for the               branch, and its entries of banks 0 and 1 by   repairs and the picks that the bank bound
-      first correct-path uop in cycle 1 and the               a record, per checkpoint, of the entries      let through, and fails on a miss held by the
-      bundle enters R1 in cycle 3 or later.                   held up to its last named branch, lowered to  wrong path. Top-level a_bank_left, in every
-                                                              every later count, each read and registered   suite, that no squash leaves more entries
-                                                              in cycle 0 (specification, section 5.2).      than the bound. The repair-bound suite fails
-                                                              Banks 2 and 3 and the tags are judged by      on any miss, and the repair suites count
-                                                              their counts alone, so the misses that they   each miss by cause. dsc_tsel unit tests
-                                                              and back-end stalls cause stay in the known   case_repair_rows and case_repair_banks
-                                                              issues by cause.                              against the testbench's model of the bounds.
+      its bank entries until the squash of cycle              ROB rows in repair cycles 1 and 2 by a        branch behind a divide chain whose wrong
+      1, its ROB rows until they return in cycle 2            record, per checkpoint exit, of the rows      path fills banks 0 and 1, which counts such
+      and its tags until the heads are restored in            held up to the branch, and its entries of     repairs and the picks that the bank bound
+      cycle 1, so thread select finds no room for             banks 0 and 1 in cycle 1 by a record, per     let through, and fails on a miss held by the
+      the first correct-path uop in cycle 1 and               checkpoint, of the entries held up to its     wrong path. Top-level a_bank_left, in every
+      the bundle enters R1 in cycle 3 or later.               last named branch, lowered to every later     suite, that no squash leaves more entries
+                                                              count, each read and registered in cycle 0.   than the bound. The repair-bound suite fails
+                                                              Its free tags in cycle 1 are also counted     on any miss, and the repair suites count
+                                                              from the repair heads registered in cycle 0   each miss by cause. dsc_tsel unit tests
+                                                              (specification, section 5.2). Banks 2 and 3   case_repair_rows, case_repair_banks and
+                                                              and the credits are judged by their counts    case_repair_tags against the testbench's
+                                                              alone, so the misses that they and back-end   model of the bounds, and dsc_free's check of
+                                                              stalls cause stay in the known issues by      its counts after a restore. Assertion
+                                                              cause.                                        a_repair_free_held of dsc_free_chk.
 24    A repair of an older branch that ends its     Medium    dsc_ckpt masks its rename hold output by the  Unit test dsc_ckpt, whose phase of walks cut
       thread's waiting or running walk kept the               thread's repair start or full flush, whose    by repairs counts repairs that end a waiting
       rename hold through its cycle 1, because the            flush squashes R1 to R3 in that cycle. The    and a running walk, checks the hold low in

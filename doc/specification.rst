@@ -481,25 +481,27 @@ correct-path uops of the first bundle reach the banks only after that squash.
 A decode group is still taken whole.
 
 The ROB rows after the branch's row return to the pool only in cycle 2 of a
-repair (section 8.1), so in repair cycle 1 a repairing thread's ROB rows are
-also judged by a bound of the rows that the squash leaves, when its mispredict
-names a checkpoint. Thread select keeps a record for each exit of each
-checkpoint of each thread. Whenever a bundle with a lane naming that exit is in
-D, the record is set to the rows that the thread holds plus the rows that the
-bundle's lanes up to the last one naming the exit take. Rows are taken in
+repair (section 8.1), so in repair cycles 1 and 2 a repairing thread's ROB rows
+are also judged by a bound of the rows that the squash leaves, when its
+mispredict names a checkpoint. Thread select keeps a record for each exit of
+each checkpoint of each thread. Whenever a bundle with a lane naming that exit
+is in D, the record is set to the rows that the thread holds plus the rows that
+the bundle's lanes up to the last one naming the exit take. Rows are taken in
 program order and older rows leave only by commit, so from that cycle on the
 record is never below the rows held up to and including the branch's row. In
 cycle 0 the record of the resolving exit is read, and the smaller of the record
-and the rows that the thread holds is registered as the bound. The pool of
-cycle 0 is registered beside it, with the thread's rows beyond the bound added
-back and the rows of the other thread's bundle in D taken out. In cycle 1 the
-ROB cap is met when either the rows held or the bound, plus the bundle's rows,
-stay within it, and the pool is met when either the pool or the registered pool
-covers the rows of the bundle and of the other thread's bundles in flight. Both
+and the rows that the thread holds is registered as the bound. The pool of cycle
+0 is registered beside it, with the thread's rows beyond the bound added back
+and the rows of the other thread's bundle in D taken out. In cycle 1 the rows of
+the other thread's bundle then in D are taken out of the registered pool as
+well. In cycles 1 and 2 the ROB cap is met when either the rows held or the
+bound, plus the rows of the thread's bundles in flight and of the bundle, stay
+within it, and the pool is met when either the pool or the registered pool
+covers those rows and the rows of the other thread's bundles in flight. Both
 bounded judgements take the tail row as closed, as the partial flush leaves it.
 The squashed rows are in the pool's registered count from cycle 3, as the rule
-of section 7.2 asks of an entry counted free in cycle 1, and the bundle reaches
-D in cycle 5.
+of section 7.2 asks of an entry counted free in cycle 1, and a bundle picked in
+cycle 1 or 2 reaches D in cycle 5 or 6.
 
 The thread's wrong-path entries leave the banks only with the squash of cycle
 1, so its entries of banks 0 and 1 are judged in repair cycle 1 by a bound of
@@ -521,7 +523,22 @@ together are checked against these rooms as well as against the rooms that
 dispatch shows, and a check is met when either covers the bundle. The rooms of
 the bound are used only when neither is negative. Every
 uop in flight is counted against them as against the rooms that dispatch
-shows. Banks 2 and 3, free tags and credits are judged by their counts alone.
+shows.
+
+The wrong path's tags return to the free lists only when the repair restores the
+allocation heads in cycle 1, and a bundle picked in cycle 1 pops its tags in R1
+in cycle 2, after the restore. In repair cycle 1 the thread's free tags of each
+class are therefore also judged by the count after the restore. dsc_free forms
+it from the tail of the list and the repair heads that dsc_ckpt registered in
+cycle 0 (section 6.4). The tail only advances, so this count never exceeds the
+free count of cycle 2, and the thread has no bundle in R1 in cycle 1, because it
+is not picked in cycle 0. A class is met when either count covers the bundle.
+From cycle 2 the free counts already follow the restore.
+
+Banks 2 and 3 and the LSQ credits are judged by their counts alone. The LSQ
+returns a squashed uop's credit with no bound on its delay (Dschubba-SMT
+Interface Specification, section 3.8), so no credit held by the wrong path can
+be counted before it is back.
 
 An AMO, LR or SC is counted against one load credit, one store credit and one
 bank-2 entry. The load credit is a conservative count, because dispatch takes
@@ -599,11 +616,16 @@ dsc_free keeps a circular list of free tags per thread and class. Each thread
 owns half of each class. Thread 0 owns integer tags 0 to 127 and FP tags 0 to
 95. Thread 1 owns integer tags 128 to 255 and FP tags 96 to 191. R1 pops up to
 six tags of each class, and never more than the list holds, because thread
-select reserves them. Commit pushes released tags at the tail, up to six of
-each class a cycle, and a tag released in cycle c can be allocated from cycle
-c+1. Every release lane matches one committed allocation of its class, and the
-lanes in use need not be contiguous. Beside the allocation head each list keeps
-a commit head, which advances as destination-writing uops commit.
+select reserves them. Thread select may count a tag as free in cycle T only when
+the list holds it in cycle T+1, where R1 pops it. The tags that a repair's
+restore in cycle 1 returns are such tags for a bundle selected in cycle 1, so
+each list also shows its free count from the tail and the repair heads
+registered in cycle 0 (section 5.2). Commit pushes released tags at the tail, up
+to six of each class a cycle, and a tag released in cycle c can be allocated
+from cycle c+1. Every release lane matches one committed allocation of its
+class, and the lanes in use need not be contiguous. Beside the allocation head
+each list keeps a commit head, which advances as destination-writing uops
+commit.
 
 Moving the allocation head back frees every tag allocated after that point in
 one cycle. This is safe because those tags sit just behind the head, and a push
@@ -751,15 +773,17 @@ cycle 2. Trace lines requested before cycle 0 and decode groups taken before
 cycle 0 are discarded.
 
 A bundle that a redirected thread has in D in cycle 0 is dispatched and takes
-bank entries until the squash of cycle 1 frees them, and its wrong-path ROB
-rows return to the pool in cycle 2. Thread select judges the thread's ROB rows
-and bank entries in cycle 1 by the bounds of section 5.2, and when the thread's
-room is then short of its whole first bundle, it cuts the bundle to the prefix
-that fits, so the first correct-path bundle still enters R1 in cycle 2. Only when not even
-its first uop fits does thread select wait a cycle, and the bundle then enters
-R1 in cycle 3 or later. This misses the repair target of section 12, and the
-miss is listed in the known issues of the Dschubba-SMT Verification Plan,
-section 7, with its figure.
+bank entries until the squash of cycle 1 frees them, and its wrong-path ROB rows
+return to the pool in cycle 2. Its wrong-path tags return with the restore of
+the heads in cycle 1. Thread select judges the thread's ROB rows, its entries of
+banks 0 and 1 and its free tags in cycle 1 by the entries that survive the
+squash, as section 5.2 gives, and its ROB rows in cycle 2 as well. When the
+thread's room is then short of its whole first bundle, thread select cuts the
+bundle to the prefix that fits, so the first correct-path bundle still enters R1
+in cycle 2. Only when not even its first uop fits does thread select wait a
+cycle, and the bundle then enters R1 in cycle 3 or later. This misses the repair
+target of section 12, and the miss is listed in the known issues of the
+Dschubba-SMT Verification Plan, section 7, with its figure.
 
 When both threads resolve mispredicts in the same cycle, both are repaired in
 cycle 1, because maps and heads are kept per thread. The lookup port and R1 take
@@ -932,6 +956,11 @@ execution cluster has one divider of each kind. CSR and ``FuSys`` uops issue on
 I3 with the ALU timing. An AMO, LR or SC issues on ST as a serializing uop. The
 issue ports are numbered from I0 = 0 to FP1 = 8 in the order I0, I1, I2, I3,
 LD0, LD1, ST, FP0, FP1.
+
+Dispatch takes ROB rows from the pool's registered count. The rows that the
+squash of repair cycle 1 frees are in that count from cycle 3, before a bundle
+selected in repair cycle 1 or 2 reaches D in cycle 5 or 6, so such a bundle
+may be checked against the rows that survive the squash.
 
 7.3 Wakeup, Select and Result Reservation
 =========================================
@@ -1590,7 +1619,9 @@ Power enables, registers and counters           dsc_pm                      rese
 Resets in mid-traffic                           dsc_top                     reset-rst, reset-rst-2, reset-preset
 Registered resolution lanes                     dsc_replay, dsc_rob,        repair (smt2), repair-bound (smt2),
                                                 dsc_ckpt, dsc_tsel          repair-pairs (smt2), cancel-squash
-ROB row bound of a repair's cycle 1             dsc_tsel                    repair (smt2), repair-bound (smt2),
+ROB row bound of a repair's cycles 1 and 2      dsc_tsel                    repair (smt2), repair-bound (smt2),
                                                                             recovery-walk, cancel-squash
+Repair tags counted after the restore           dsc_tsel, dsc_free,         recovery-walk (smt2),
+                                                dsc_ckpt                    corner-simultaneous-walk (smt2)
 Cancel matched a cycle early, R3 placement      dsc_sched, dsc_disp         replay-random-N, cancel-squash, alu-chain
 ==============================================  ==========================  ==============================================
