@@ -61,13 +61,15 @@ dsc_tsel         Bundles across one line boundary, the 12 live-in limit,
                  policies, caps, resource reservation, repair priority, a
                  repairing thread's bundle cut to the bank room, ROB rows of
                  a bundle picked in its thread's partial-flush cycle, picks
-                 that only the ROB row bound or the bank bound of a repair
+                 that only the ROB row bound (repair cycles 1 and 2), the
+                 bank bound or the tag counts after the restore of a repair
                  let through
 dsc_rat          The rename block against a serial-rename model: decode
                  groups, trace bundles across a line boundary, flushes,
                  one-cycle repair, six uops a cycle
 dsc_free         Six pops and six pushes a cycle per class, the partition of
-                 free, mapped and awaiting-release tags every cycle, flushes
+                 free, mapped and awaiting-release tags every cycle, flushes,
+                 the free counts after a repair's restore
 dsc_ckpt         Capture, coverage, exits resolving out of order from the
                  third cycle after R1, freeing exactly once, all 16 free
                  when a thread drains, repair, repairs that end a waiting
@@ -766,8 +768,9 @@ Case   Test                                               State
        late repair request
 23     repair-wrong-path suite; a_bank_left in every      run
        suite; repair-bound suite; miss causes counted in
-       the repair suites; dsc_tsel case_repair_rows and
-       case_repair_banks
+       the repair suites; dsc_tsel case_repair_rows,
+       case_repair_banks and case_repair_tags; dsc_free
+       counts after a restore; a_repair_free_held
 =====  =================================================  =================
 
 The counterexamples of the replay models are directed unit tests of
