@@ -346,11 +346,14 @@ module dsc_tsel_reserve
     end
   end
 
-  // The pool left is the pool of the resolution cycle with the thread's rows
-  // beyond the bound added back and the other thread's bundle in D taken out.
-  // The squashed rows are back in the registered pool in cycle 3, before the
+  // The pool left is the pool of the resolution cycle with the rows beyond the
+  // bound added back, of this thread and of the other thread when it repairs
+  // in the same cycle, and the other thread's bundle in D taken out. The
+  // squashed rows are back in the registered pool in cycle 3, before the
   // bundle picked in repair cycle 1 or 2 is in D. For cycle 2 the rows of the
   // other thread's bundle in D in cycle 1 are taken out as well.
+  rows_t [NumThreads-1:0] rows_freed;
+
   for (genvar t = 0; t < NumThreads; t++) begin : g_left
     localparam int Other = NumThreads - 1 - t;
 
@@ -362,13 +365,15 @@ module dsc_tsel_reserve
     assign rows_recorded = rows_record[t][repair_ckpt[t]][repair_exit[t]];
     assign rows_held = rows_t'(avail_if.rows_used[t]);
     assign rows_left = (rows_recorded < rows_held) ? rows_recorded : rows_held;
+    assign rows_freed[t] = rows_held - rows_left;
     assign other_dispatch = dispatch_valid && (dispatch_thread == thread_t'(Other));
 
     always_ff @(posedge clk) begin
       if (repair[t]) begin
         rows_left_q[t] <= amount_t'(rows_left);
         pool_left_q[t] <= budget_t'({2'b0, amount_t'(avail_if.rows_free)})
-            + budget_t'({2'b0, amount_t'(rows_held)}) - budget_t'({2'b0, amount_t'(rows_left)})
+            + budget_t'({2'b0, amount_t'(rows_freed[t])})
+            + (repair[Other] ? budget_t'({2'b0, amount_t'(rows_freed[Other])}) : '0)
             - (other_dispatch ? budget_t'({2'b0, dispatch_rows}) : '0);
       end else if (repair_q[t] && other_dispatch) begin
         pool_left_q[t] <= pool_left_q[t] - budget_t'({2'b0, dispatch_rows});

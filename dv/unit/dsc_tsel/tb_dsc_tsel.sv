@@ -137,6 +137,7 @@ module tb_dsc_tsel;
   int n_prefix;
   int n_row_bound;
   int n_row_bound_late;
+  int n_paired_rows;
   int n_bank_bound;
   int n_tag_bound;
   int n_uops_thread[NumThreads];
@@ -278,6 +279,12 @@ module tb_dsc_tsel;
   int m_rows_record[NumThreads][CkptsPerThread][TraceExits];
   bit m_repair_q[NumThreads];
   bit m_rows_window[NumThreads];
+  int repair_freed[NumThreads];
+  int m_pool_paired[NumThreads];
+
+  // With no_paired_rows set, the rows freed by the other thread's repair in the
+  // same cycle are left out of the pool
+  bit no_paired_rows;
   int m_rows_left[NumThreads];
   int m_pool_left[NumThreads];
   bit no_row_bound;
@@ -367,7 +374,8 @@ module tb_dsc_tsel;
     rows_cut = rows_for(own.uops + n.uops, 0);
     bound = m_rows_window[t] && !no_row_bound;
     cap_bound = bound && m_rows_left[t] + rows_cut <= rob_cap(t);
-    pool_bound = bound && rows_cut + rows_other <= m_pool_left[t];
+    pool_bound = bound &&
+        rows_cut + rows_other <= m_pool_left[t] - (no_paired_rows ? m_pool_paired[t] : 0);
     if (int'(avail_if.rows_used[t]) + rows_own > rob_cap(t) && !cap_bound) begin
       if (int'(avail_if.rows_used[t]) + rows_own <= int'(ctrl_if.rob_cap[t])) n_ceiling++;
       return 0;
@@ -431,6 +439,7 @@ module tb_dsc_tsel;
       for (int t = 0; t < NumThreads; t++) begin
         m_repair_q[t] = 0;
         m_rows_window[t] = 0;
+        m_pool_paired[t] = 0;
         for (int c = 0; c < CkptsPerThread; c++) begin
           for (int e = 0; e < TraceExits; e++) m_rows_record[t][c][e] = RecordNone;
           for (int b = 0; b < BoundBanks; b++) m_bank_record[t][c][b] = BankRecordNone;
@@ -581,12 +590,28 @@ module tb_dsc_tsel;
       if (sel && !fits(pick, need[pick])) n_bank_bound++;
       no_bank_bound = 0;
 
+      // A repair pick that only the rows freed by the other thread's repair let through
+      no_paired_rows = 1;
+      if (sel && !fits(pick, need[pick])) n_paired_rows++;
+      no_paired_rows = 0;
+
       // A repair pick that only the tag counts after the restore let through
       no_tag_bound = 1;
       if (sel && !fits(pick, need[pick])) n_tag_bound++;
       no_tag_bound = 0;
 
-      // Row bound of this cycle's repairs, then the records of the bundle in D
+      // Row bound of this cycle's repairs, then the records of the bundle in D.
+      // A repair of the other thread in the same cycle adds the rows that its
+      // own bound frees to the pool.
+      for (int t = 0; t < NumThreads; t++) begin
+        automatic int held = int'(avail_if.rows_used[t]);
+        automatic int recorded =
+            m_rows_record[t][resolve_if.early_res[t].ckpt.id][resolve_if.early_res[t].ckpt.exit];
+        repair_freed[t] = 0;
+        if (resolve_if.early_valid[t] && resolve_if.early_res[t].mispredict &&
+            resolve_if.early_res[t].ckpt.valid)
+          repair_freed[t] = held - ((recorded < held) ? recorded : held);
+      end
       for (int t = 0; t < NumThreads; t++) begin
         automatic int o = 1 - t;
         automatic int held = int'(avail_if.rows_used[t]);
@@ -602,7 +627,9 @@ module tb_dsc_tsel;
         if (m_repair_q[t]) begin
           recorded = m_rows_record[t][resolve_if.early_res[t].ckpt.id][resolve_if.early_res[t].ckpt.exit];
           m_rows_left[t] = (recorded < held) ? recorded : held;
-          m_pool_left[t] = int'(avail_if.rows_free) + held - m_rows_left[t] - other_rows;
+          m_pool_left[t] = int'(avail_if.rows_free) + held - m_rows_left[t] - other_rows
+              + repair_freed[o];
+          m_pool_paired[t] = repair_freed[o];
           for (int b = 0; b < BoundBanks; b++) begin
             automatic int bank_recorded = m_bank_record[t][resolve_if.early_res[t].ckpt.id][b];
             automatic int bank_held = int'(avail_if.bank_held[b][t]);
@@ -734,6 +761,7 @@ module tb_dsc_tsel;
   bit       repair_rows = 0;
   bit       repair_banks = 0;
   bit       repair_tags = 0;
+  bit       paired_rows = 0;
 
   function automatic tline_t random_line(int count);
     tline_t line;
@@ -880,10 +908,10 @@ module tb_dsc_tsel;
     // records are read, and held rows that move against a short pool
     if (repair_rows) begin
       for (int t = 0; t < NumThreads; t++) begin
-        avail_if.rows_used[t] = 6'($urandom_range(2, 24));
+        avail_if.rows_used[t] = 6'((paired_rows && t == 0) ? 2 : $urandom_range(2, 24));
         avail_if.tail_slots[t] = 3'($urandom_range(0, 4));
       end
-      avail_if.rows_free = 6'($urandom_range(0, 2));
+      avail_if.rows_free = paired_rows ? 6'd0 : 6'($urandom_range(0, 2));
     end
     // Few tags free against more once the repair heads are restored
     if (repair_tags) begin
@@ -899,6 +927,12 @@ module tb_dsc_tsel;
         resolve_if.early_res[t].ckpt.valid = $urandom_range(0, 3) != 0;
         resolve_if.early_res[t].ckpt.id = ckpt_id_t'($urandom_range(0, 3));
         resolve_if.early_res[t].ckpt.exit = 2'($urandom_range(0, 3));
+      end
+      // Paired, thread 1 repairs whenever thread 0 resolves
+      if (paired_rows && resolve_if.early_valid[0] && !flush_if.valid[1]) begin
+        resolve_if.early_valid[1] = 1'b1;
+        resolve_if.early_res[1].mispredict = 1'b1;
+        resolve_if.early_res[1].ckpt.valid = 1'b1;
       end
       rename_if.valid = 1'($urandom_range(0, 1));
       rename_if.thread = thread_t'($urandom_range(0, 1));
@@ -1231,24 +1265,33 @@ module tb_dsc_tsel;
   endtask
 
   // A repairing thread whose held rows fill the pool is picked in repair
-  // cycle 1 when the record of its branch's exit leaves room for the bundle
-  task automatic case_repair_rows();
+  // cycle 1 or 2 when the record of its branch's exit leaves room for the
+  // bundle. Paired, thread 0 holds as few rows as its records and the pool is
+  // empty, so that only the rows freed by a repair of thread 1 in the same
+  // cycle can cover the bundle.
+  task automatic case_repair_rows(bit paired);
     int bound_fits;
     int late_fits;
+    int paired_fits;
     full_lines(2'b01);
+    paired_rows = paired;
     resolve_rate = 30;
     set_avail(1);
     repair_rows = 1;
     bound_fits = n_row_bound;
     late_fits = n_row_bound_late;
+    paired_fits = n_paired_rows;
     run(3000);
     repair_rows = 0;
+    paired_rows = 0;
     rename_if.valid = 0;
     resolve_if.early_res = '0;
+    if (paired && n_paired_rows == paired_fits)
+      fail("no pick that only the rows freed by the other thread's repair let through");
     if (n_row_bound == bound_fits) fail("no repair pick that only the bound of its ROB rows let through");
     if (n_row_bound_late == late_fits) fail("no pick in repair cycle 2 that only the bound of its ROB rows let through");
-    $display("repair rows: %0d picks by the bound, %0d of them in cycle 2", n_row_bound - bound_fits,
-             n_row_bound_late - late_fits);
+    $display("repair rows: %0d picks by the bound, %0d of them in cycle 2, %0d by the other thread's rows",
+             n_row_bound - bound_fits, n_row_bound_late - late_fits, n_paired_rows - paired_fits);
     end_case();
   endtask
 
@@ -1323,7 +1366,8 @@ module tb_dsc_tsel;
     case_flush_tail();
     case_repair_dead_bundles();
     case_repair_prefix();
-    case_repair_rows();
+    case_repair_rows(0);
+    case_repair_rows(1);
     case_repair_banks();
     case_repair_tags();
 
