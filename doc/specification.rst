@@ -491,7 +491,8 @@ program order and older rows leave only by commit, so from that cycle on the
 record is never below the rows held up to and including the branch's row. In
 cycle 0 the record of the resolving exit is read, and the smaller of the record
 and the rows that the thread holds is registered as the bound. The pool of cycle
-0 is registered beside it, with the thread's rows beyond the bound added back
+0 is registered beside it, with the thread's rows beyond the bound added back,
+and those of the other thread's bound as well when it repairs in the same cycle,
 and the rows of the other thread's bundle in D taken out. In cycle 1 the rows of
 the other thread's bundle then in D are taken out of the registered pool as
 well. In cycles 1 and 2 the ROB cap is met when either the rows held or the
