@@ -76,9 +76,12 @@ module dsc_free_chk #(
   // Thread select counts a repairing thread's tags by the repair heads in
   // repair cycle 1, and the list must hold at least that many after the
   // restore
+  logic repair_restore;
+
+  assign repair_restore = restore && !flush && restore_ptr == repair_ptr;
+
   a_repair_free_held :
-  assert property (restore && !flush && restore_ptr == repair_ptr
-                   |=> int'(free_count) >= int'($past(repair_free)))
+  assert property (repair_restore |=> free_count >= $past(repair_free))
   else $error("%0d free after the restore, %0d counted before it", free_count, $past(repair_free));
 
   // ===========================================================================
@@ -98,7 +101,7 @@ module dsc_free_chk #(
   cover property (restore);
 
   c_repair_below_free :
-  cover property (restore && restore_ptr == repair_ptr && repair_free > free_count);
+  cover property (repair_restore && repair_free > free_count);
 
 endmodule
 

@@ -201,12 +201,12 @@ module dsc_free_list
     return 8'(distance);
   endfunction
 
-  assign free_count = span(alloc_q, tail_q);
+  assign free_count  = span(alloc_q, tail_q);
 
   // Tags free once the repair heads are restored. The tail only advances, so
   // this count is never above the free count after the restore.
   assign repair_free = span(repair_ptr, tail_q);
 
-  assign alloc_ptr = alloc_q;
+  assign alloc_ptr   = alloc_q;
 
 endmodule
