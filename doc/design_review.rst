@@ -15,7 +15,8 @@ the reason for none, and the test or run that covers it. Rows 1 to 12 come from
 the check of the first architecture, rows 13 to 17 from the check of its
 amended form, rows 18 to 22 from the check of the registered resolution
 and the shorter select loop, row 23 from the repair bound checked at the
-ports, and row 24 from a reading of the repair and walk RTL. Cycle numbers
+ports, row 24 from a reading of the repair and walk RTL, and rows 25 to 28
+from faults found at the ports and in synthesis. Cycle numbers
 are counted from the select of the load or uop concerned (t), or from the
 resolution (cycle 0).
 
@@ -185,6 +186,9 @@ No.   Failing case                                  Severity  Fix or reason for 
                                                               alone, so the misses that they and back-end   model of the bounds, and dsc_free's check of
                                                               stalls cause stay in the known issues by      its counts after a restore. Assertion
                                                               cause.                                        a_repair_free_held of dsc_free_chk.
+                                                                                                            Top-level repair-bank-share suite (smt2),
+                                                                                                            whose wrong path waits behind a divide and
+                                                                                                            closes banks 0 and 1, checked for cycle 2.
 24    A repair of an older branch that ends its     Medium    dsc_ckpt masks its rename hold output by the  Unit test dsc_ckpt, whose phase of walks cut
       thread's waiting or running walk kept the               thread's repair start or full flush, whose    by repairs counts repairs that end a waiting
       rename hold through its cycle 1, because the            flush squashes R1 to R3 in that cycle. The    and a running walk, checks the hold low in
@@ -192,4 +196,31 @@ No.   Failing case                                  Severity  Fix or reason for 
       repair clears only at the next edge. Thread             own R1 gate still follow the walk state.      occurred. It failed on the earlier RTL.
       select could not pick the thread in cycle 1,                                                          Assertion a_rename_hold of dsc_ckpt_chk.
       so its bundle entered R1 in cycle 3.
+25    A divide, missed load or AMO that completed   High      The ROB counts a register writer that         Top-level late-wake suite (both builds),
+      on its late or LSQ lane before its late                 completes on a late or LSQ lane as completed  whose cluster completes half of the late
+      wakeup could commit, and its tag be released            only when its late wakeup has also arrived,   uops 20 to 400 cycles before their wakeups
+      and allocated again, before the wakeup came.            in either order, matched by thread and age.   and whose reference fails a source selected
+      The wakeup then made the new writer's tag               Its tag stays allocated until every unit has  while its committed producer's wakeup is
+      ready, and a dependent issued ahead of its              taken the wakeup (specification, section      due. Unit test dsc_rob with wakeups in
+      producer with a stale value.                            8.2).                                         either order. Assertion a_late_woken of
+                                                                                                            dsc_rob_chk. Both failed on the earlier RTL.
+26    A write that disables the trace path left     Low       dec_enable is formed from the register and    Top-level trace-off-idle suite (smt2), which
+      dec_enable low for one cycle, because the               the registered trace enable, so both enables  turns the trace path off while both enables
+      output was a register raised from the                   are high from the cycle after the write.      are low and counts such writes. Unit test
+      registered trace enable at the next edge.                                                             dsc_pm trace_off_wake. Assertion
+                                                                                                            a_trace_off_wakes of dsc_pm_chk. Both failed
+                                                                                                            on the earlier RTL.
+27    The resets were left untimed in synthesis,    Medium    No timing exception is left on the resets.    make synth SYNTH_TOP=<unit> for every unit
+      while rst_n gated the select's candidates,              Logic whose state is already reset no longer  with the resets timed (syn/timing.rst,
+      the wake buses, stage fires and the flush               takes rst_n, and only the outputs that must   section 2). Top-level reset suites of both
+      outputs, and presetn the APB outputs. The               be low in reset are gated next to their       builds and the unit tests of every changed
+      scheduler alone missed 2.5 ns by 238 ps on a            register or port.                             unit.
+      path from rst_n to an issue output.
+28    A single repair whose wrong path holds the    High      Each free list also shows the count of tags   Top-level repair-wrong-path-tags suite
+      thread's free integer tags found no tag for             free after the repair heads are restored,     (smt2), whose wrong path holds every free
+      its first correct-path uop in cycle 1,                  and thread select accepts either count in     integer tag behind a divide chain and which
+      because the tags return only when the free-             repair cycle 1 (row 23).                      fails on a repair whose first load is
+      list heads are restored, and its bundle                                                               dispatched after cycle 4. Assertion
+      entered R1 in cycle 3.                                                                                a_repair_free_held of dsc_free_chk. The
+                                                                                                            suite failed on the earlier RTL.
 ====  ============================================  ========  ============================================  ============================================
