@@ -115,6 +115,7 @@ module dsc_rename_fv
 
 `ifndef DSC_PROOF_PARTITION
   assign flush.valid        = flush_valid;
+  assign flush.squash       = flush_valid;
   assign flush.all          = flush_all;
   assign flush.age          = flush_age;
   assign flush.branch_id    = '0;

@@ -10,6 +10,10 @@ interface dsc_flush_if;
   logic [NumThreads-1:0]       all;
   age_t [NumThreads-1:0]       age;
 
+  // The same flushes without the one that rst_n shows, for hints whose
+  // registers reset clears, so that the reset input stays off their paths
+  logic [NumThreads-1:0]       squash;
+
   // Mispredicted branch of a partial flush, the last uop kept
   rob_id_t [NumThreads-1:0]    branch_id;
 
@@ -26,6 +30,7 @@ interface dsc_flush_if;
   modport rob(
       output valid,
       output all,
+      output squash,
       output age,
       output branch_id,
       output invalidate,
@@ -37,6 +42,7 @@ interface dsc_flush_if;
   modport unit(
       input valid,
       input all,
+      input squash,
       input age,
       input branch_id,
       input invalidate,

@@ -102,7 +102,9 @@ module dsc_rename
     end
   end
 
-  assign rename.next_valid = rst_n && ahead_valid_q && !flush.valid[ahead_thread_q]
+  // The announcement only steers the banks' places and rooms, whose registers reset
+  // clears, so it takes the flush without the reset's to keep rst_n off the steering path
+  assign rename.next_valid = ahead_valid_q && !flush.squash[ahead_thread_q]
       && !ckpt_link.hold[ahead_thread_q];
   assign rename.next_thread = ahead_thread_q;
   assign rename.next_steer = ahead_steer_q;

@@ -408,6 +408,7 @@ module dsc_rob
   assign flush_pc         = rst_n ? flush_pc_now : '0;
 
   assign flush.valid      = flush_valid;
+  assign flush.squash     = flush_now;
   assign flush.all        = flush_all;
   assign flush.branch_id  = cut_id;
   assign flush.invalidate = invalidate;

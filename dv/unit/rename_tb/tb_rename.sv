@@ -20,6 +20,8 @@ module tb_rename;
   dsc_rename_if renamed ();
   dsc_release_if releases ();
   dsc_flush_if flush ();
+
+  assign flush.squash = flush.valid;
   dsc_resolve_if resolve ();
   dsc_resolve_if resolve_lane ();
   dsc_walk_if walk ();
