@@ -48,9 +48,10 @@ std::string room_text(int mask) {
   return text.empty() ? "none" : text;
 }
 
-// Misses of the repair bound by kind of repair and cause. A stall is a back-end
-// stall of the thread's older uops; every other cause is a defect, which the
-// checker's assertions also fail.
+// Misses of the repair bound by kind of repair and cause. A rob-cap miss is a
+// back-end stall on the rows of the thread's older uops and a stall one on
+// another check; every other cause is a defect, which the checker's
+// assertions also fail.
 void report_repair_misses(const std::map<std::string, Histogram> &events) {
   struct Kind {
     const char *name;
@@ -63,8 +64,10 @@ void report_repair_misses(const std::map<std::string, Histogram> &events) {
       {"first of a pair", "repair-bound-first-of-two", "repair-bound-first-missed", "pair-first-miss-"},
       {"second of a pair", "repair-bound-second-of-two", "repair-bound-second-missed", "pair-second-miss-"},
   };
-  const char *const causes[] = {"stall", "wrong-path", "walk-hold", "no-line", "other-thread", "other"};
-  const int widths[] = {8, 10, 9, 8, 12, 8};
+  const char *const causes[] = {"rob-cap", "stall", "wrong-path", "rob-rows", "walk-hold", "no-line", "other-thread",
+                                "other"};
+  const int widths[] = {8, 8, 10, 8, 9, 8, 12, 8};
+  const unsigned stall_causes = 2;
   std::printf("Repair-bound misses by cause\n");
   uint64_t seen = 0;
   for (const Kind &kind : kinds) seen += total_of(events, kind.checked) + total_of(events, kind.missed);
@@ -72,8 +75,8 @@ void report_repair_misses(const std::map<std::string, Histogram> &events) {
     std::printf("  no repair checked\n");
     return;
   }
-  std::printf("  %-18s %8s %8s %8s %10s %9s %8s %12s %8s\n", "repair", "checked", "missed", "stall", "wrong-path",
-              "walk-hold", "no-line", "other-thread", "other");
+  std::printf("  %-18s %8s %8s %8s %8s %10s %8s %9s %8s %12s %8s\n", "repair", "checked", "missed", "rob-cap", "stall",
+              "wrong-path", "rob-rows", "walk-hold", "no-line", "other-thread", "other");
   std::string summary;
   for (const Kind &kind : kinds) {
     uint64_t checked = total_of(events, kind.checked);
@@ -82,12 +85,19 @@ void report_repair_misses(const std::map<std::string, Histogram> &events) {
     uint64_t stalls = 0;
     for (unsigned i = 0; i < sizeof(causes) / sizeof(causes[0]); i++) {
       uint64_t n = total_of(events, std::string(kind.prefix) + causes[i]);
-      if (i == 0) stalls = n;
+      if (i < stall_causes) stalls += n;
       std::printf(" %*" PRIu64, widths[i], n);
     }
     std::printf("\n");
-    for (const char *cause : {"stall", "wrong-path"}) {
-      auto found = events.find(std::string(kind.prefix) + cause);
+    auto found = events.find(std::string(kind.prefix) + "rob-cap");
+    if (found != events.end()) {
+      for (const auto &[value, count] : found->second) {
+        std::printf("    %-16s %8" PRIu64 "   %d rows of older uops and 1 new row against a cap of %d\n", "rob-cap", count,
+                    value % 64, value / 64);
+      }
+    }
+    for (const char *cause : {"stall", "wrong-path", "rob-rows"}) {
+      found = events.find(std::string(kind.prefix) + cause);
       if (found == events.end()) continue;
       for (const auto &[mask, count] : found->second) {
         std::printf("    %-16s %8" PRIu64 "   short of %s\n", cause, count, room_text(mask).c_str());

@@ -11,6 +11,17 @@ module dsc_top_chk
     input logic                           clk,
     input logic                           rst_n,
 `ifndef DSC_LITE
+    input logic                           presetn,
+    input logic                           psel,
+    input logic                           penable,
+    input logic                           pwrite,
+    input logic       [ ApbAddrWidth-1:0] paddr,
+    input logic       [ ApbDataWidth-1:0] pwdata,
+    input logic       [  CommitWidth-1:0] commit_valid,
+    input commit_t    [  CommitWidth-1:0] commit,
+    input age_t       [   NumThreads-1:0] flush_age,
+    input logic       [  BundleWidth-1:0] dispatch_valid,
+    input sched_write_t [BundleWidth-1:0] dispatch,
     input logic                           treq_valid,
     input thread_t                        treq_thread,
     input logic       [   NumThreads-1:0] treq_ready,
@@ -260,15 +271,19 @@ module dsc_top_chk
   // A checked repair is judged in its select cycle, which is cycle 1 for a
   // single repair and for the thread served first in a pair and cycle 2 for
   // the thread served second. R1 must take the bundle by the cycle after. A
-  // first uop that finds no room in the select cycle nor in the two cycles
-  // after, when the squash and the return of the squashed ROB rows are over,
-  // meets a back-end stall of the thread's older uops. A first uop that finds
-  // room within those two cycles was held back by the thread's wrong path,
-  // which a_repair_room fails. Each miss is counted once by its cause, with
-  // the mask of the checks that failed in the select cycle as value: bit 0
-  // integer tags, 1 FP tags, 2 bank 0, 3 bank 1, 4 banks 0 and 1 together,
-  // 5 bank 2, 6 bank 3, 7 load credits, 8 store credits, 9 ROB rows,
-  // 10 scheduler cap.
+  // first uop short in the select cycle meets a back-end stall of the thread's
+  // older uops only when those uops alone leave it no room. ROB rows are judged
+  // from the checker's own record: the rows that hold the thread's uncommitted
+  // uops up to and including the branch, plus the one new row of the first uop
+  // behind the closed tail row, above the thread's ROB cap (rob-cap). The other
+  // checks keep the looser rule that one of them stays short in the select
+  // cycle and in the two cycles after, when the squash and the return of the
+  // squashed rows are over (stall). Every other miss fails a_repair_room. Each
+  // miss is counted once by its cause, with the mask of the checks that failed
+  // in the select cycle as value: bit 0 integer tags, 1 FP tags, 2 bank 0,
+  // 3 bank 1, 4 banks 0 and 1 together, 5 bank 2, 6 bank 3, 7 load credits,
+  // 8 store credits, 9 ROB rows, 10 scheduler cap. A rob-cap stall has 64
+  // times the cap plus the older rows as value.
   typedef enum logic [1:0] {
     KindSingle,
     KindFirst,
@@ -293,6 +308,86 @@ module dsc_top_chk
   check_kind_e [NumThreads-1:0]                   short_late_kind;
   logic        [NumThreads-1:0][    IntBanks-1:0] bound_below_q;
   logic        [NumThreads-1:0][SelectChecks-1:0] short_late_mask;
+  logic        [NumThreads-1:0]                   short_late_other;
+  logic        [NumThreads-1:0]                   other_short;
+  logic        [NumThreads-1:0]                   view_other_short;
+  logic        [NumThreads-1:0]                   cap_stall;
+  logic        [NumThreads-1:0][ RobRowWidth-1:0] view_older_rows;
+  logic        [NumThreads-1:0][ RobRowWidth-1:0] view_cap;
+  age_t        [NumThreads-1:0]                   branch_age;
+
+  localparam int RobCheck = 9;
+  localparam int RobCapReset = 28;
+  localparam int FirstRows = 1;
+  localparam logic [SelectChecks-1:0] OtherChecks = ~(SelectChecks'(1) << RobCheck);
+
+  // ROB cap as written at the ports, as the engine takes it
+  logic [NumThreads-1:0][RobRowWidth-1:0] cap_q;
+
+  always_ff @(posedge clk) begin
+    if (!presetn) begin
+      cap_q <= {NumThreads{RobRowWidth'(RobCapReset)}};
+    end else if (psel && penable && pwrite) begin
+      if (paddr == ApbAddrWidth'(RegRobCap0)) cap_q[0] <= pwdata[RobRowWidth-1:0];
+      if (paddr == ApbAddrWidth'(RegRobCap1)) cap_q[1] <= pwdata[RobRowWidth-1:0];
+    end
+  end
+
+  function automatic int cap_taken(int cap);
+    if (cap < RobCapFloor) return RobCapFloor;
+    if (cap > RobCapCeiling) return RobCapCeiling;
+    return cap;
+  endfunction
+
+  // Uncommitted uops by ROB id, set at dispatch and cleared by commit and flush
+  logic    [RobEntries-1:0] rob_live;
+  thread_t [RobEntries-1:0] rob_thread;
+  age_t    [RobEntries-1:0] rob_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rob_live <= '0;
+    end else begin
+      for (int e = 0; e < RobEntries; e++) begin
+        if (flush_all[rob_thread[e]] || (flush_valid[rob_thread[e]]
+            && age_at_or_younger(rob_age[e], flush_age[rob_thread[e]]))) begin
+          rob_live[e] <= 1'b0;
+        end
+      end
+      for (int l = 0; l < CommitWidth; l++) begin
+        if (commit_valid[l]) rob_live[commit[l].rob_id] <= 1'b0;
+      end
+      for (int i = 0; i < BundleWidth; i++) begin
+        if (dispatch_valid[i]) begin
+          rob_live[dispatch[i].payload.rob_id]   <= 1'b1;
+          rob_thread[dispatch[i].payload.rob_id] <= dispatch[i].payload.thread;
+          rob_age[dispatch[i].payload.rob_id]    <= dispatch[i].payload.age;
+        end
+      end
+    end
+  end
+
+  // Rows that hold the thread's uncommitted uops up to and including the branch
+  function automatic int older_rows(int t, age_t branch);
+    logic [RobRows-1:0] held;
+    held = '0;
+    for (int e = 0; e < RobEntries; e++) begin
+      if (rob_live[e] && rob_thread[e] == thread_t'(t) && !age_younger(rob_age[e], branch)) begin
+        held[e/RobCols] = 1'b1;
+      end
+    end
+    return $countones(held);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < NumThreads; t++) begin
+      if (mispredict_taken[t]) branch_age[t] <= res[t].age;
+      if (check_hit[t]) begin
+        view_older_rows[t] <= RobRowWidth'(older_rows(t, branch_age[t]));
+        view_cap[t] <= RobRowWidth'(cap_taken(int'(cap_q[t])));
+      end
+    end
+  end
 
   function automatic string miss_event(check_kind_e kind, string cause);
     unique case (kind)
@@ -307,15 +402,19 @@ module dsc_top_chk
     assign check_kind[t] = second_hit[t] ? KindSecond : repair_pair[t] ? KindFirst : KindSingle;
     assign check_missed[t] = check_due[t] && !bundle_of[t] && !bundle_early[t];
     assign room_missed[t] = check_missed[t] && view_first_short[t];
+    assign cap_stall[t] = int'(view_older_rows[t]) + FirstRows > int'(view_cap[t]);
+    assign other_short[t] = !select_fits_first[t] && (~select_room_first[t] & OtherChecks) != '0;
+    assign view_other_short[t] = (view_short[t] & OtherChecks) != '0;
 
-    // A first uop short in the select cycle stays short in the two cycles after
+    // A first uop short in the select cycle meets its thread's ROB cap with
+    // the older rows alone, or another check stays short for two more cycles
     a_repair_room :
-    assert property (room_missed[t] |-> !select_fits_first[t] ##1 !select_fits_first[t])
+    assert property (room_missed[t] && !cap_stall[t] |-> view_other_short[t] && other_short[t] ##1 other_short[t])
     else
       $error(
-          "thread %0d: first uop of a %0s repair not covered in its select cycle (checks short %b) but covered within two cycles, held back by its wrong path",
+          "thread %0d: first uop of a %0s repair not covered in its select cycle (checks short %b) but not stalled by its older uops (%0d older rows, cap %0d), held back by its wrong path",
           t, due_kind[t] == KindSecond ? "second-of-pair" : due_kind[t] == KindFirst ? "first-of-pair" : "single",
-          view_short[t]);
+          view_short[t], view_older_rows[t], view_cap[t]);
   end
 
   always_ff @(posedge clk) begin
@@ -395,6 +494,7 @@ module dsc_top_chk
       short_late <= '0;
       short_late_kind <= '{default: KindSingle};
       short_late_mask <= '0;
+      short_late_other <= '0;
     end else begin
       for (int t = 0; t < NumThreads; t++) begin
         short_late[t] <= 1'b0;
@@ -407,12 +507,18 @@ module dsc_top_chk
           if (view_hold[t]) dsc_chk_event(miss_event(due_kind[t], "walk-hold"), t);
           else if (!view_line[t]) dsc_chk_event(miss_event(due_kind[t], "no-line"), t);
           else if (view_eligible[t]) dsc_chk_event(miss_event(due_kind[t], "other-thread"), t);
-          else if (!view_fits[t] && select_fits_first[t])
+          else if (!view_fits[t] && cap_stall[t]) begin
+            dsc_chk_event(miss_event(due_kind[t], "rob-cap"), 64 * int'(view_cap[t]) + int'(view_older_rows[t]));
+            $display("%m: thread %0d repair stall on its ROB cap: %0d rows of older uops, %0d for the first uop, cap %0d, checks short %b, covered %0s",
+                     t, view_older_rows[t], FirstRows, view_cap[t], view_short[t],
+                     select_fits_first[t] ? "in cycle 2" : "later or never");
+          end else if (!view_fits[t] && select_fits_first[t])
             dsc_chk_event(miss_event(due_kind[t], "wrong-path"), int'(view_short[t]));
           else if (!view_fits[t]) begin
             short_late[t] <= 1'b1;
             short_late_kind[t] <= due_kind[t];
             short_late_mask[t] <= view_short[t];
+            short_late_other[t] <= view_other_short[t] && other_short[t];
           end else dsc_chk_event(miss_event(due_kind[t], "other"), int'(view_other_hold[t]));
           if (due_kind[t] == KindSingle && bound_below_q[t] != '0)
             dsc_chk_event("repair-miss-bank-bound", int'(bound_below_q[t]));
@@ -420,7 +526,9 @@ module dsc_top_chk
         if (short_late[t]) begin
           if (select_fits_first[t])
             dsc_chk_event(miss_event(short_late_kind[t], "wrong-path"), int'(short_late_mask[t]));
-          else dsc_chk_event(miss_event(short_late_kind[t], "stall"), int'(short_late_mask[t]));
+          else if (short_late_other[t] && other_short[t])
+            dsc_chk_event(miss_event(short_late_kind[t], "stall"), int'(short_late_mask[t]));
+          else dsc_chk_event(miss_event(short_late_kind[t], "rob-rows"), int'(short_late_mask[t]));
         end
       end
     end
@@ -684,6 +792,17 @@ bind dsc_top dsc_top_chk u_top_chk (
     .clk            (clk),
     .rst_n          (rst_n),
 `ifndef DSC_LITE
+    .presetn        (presetn),
+    .psel           (psel),
+    .penable        (penable),
+    .pwrite         (pwrite),
+    .paddr          (paddr),
+    .pwdata         (pwdata),
+    .commit_valid   (commit_valid),
+    .commit         (commit),
+    .flush_age      (flush_age),
+    .dispatch_valid (u_backend.sched_if.valid),
+    .dispatch       (u_backend.sched_if.entry),
     .treq_valid     (treq_valid),
     .treq_thread    (treq_thread),
     .treq_ready     (treq_ready),
