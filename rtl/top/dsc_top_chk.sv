@@ -283,7 +283,8 @@ module dsc_top_chk
   // in the select cycle as value: bit 0 integer tags, 1 FP tags, 2 bank 0,
   // 3 bank 1, 4 banks 0 and 1 together, 5 bank 2, 6 bank 3, 7 load credits,
   // 8 store credits, 9 ROB rows, 10 scheduler cap. A rob-cap stall has 64
-  // times the cap plus the older rows as value.
+  // times the cap plus the older rows as value, and the cycle in which its
+  // first uop is covered (4 for later) is counted apart.
   typedef enum logic [1:0] {
     KindSingle,
     KindFirst,
@@ -312,8 +313,10 @@ module dsc_top_chk
   logic        [NumThreads-1:0]                   other_short;
   logic        [NumThreads-1:0]                   view_other_short;
   logic        [NumThreads-1:0]                   cap_stall;
+  logic        [NumThreads-1:0]                   cap_late;
   logic        [NumThreads-1:0][ RobRowWidth-1:0] view_older_rows;
   logic        [NumThreads-1:0][ RobRowWidth-1:0] view_cap;
+  logic        [NumThreads-1:0][ RobRowWidth-1:0] view_all_rows;
   age_t        [NumThreads-1:0]                   branch_age;
 
   localparam int RobCheck = 9;
@@ -367,12 +370,13 @@ module dsc_top_chk
     end
   end
 
-  // Rows that hold the thread's uncommitted uops up to and including the branch
-  function automatic int older_rows(int t, age_t branch);
+  // Rows that hold the thread's uncommitted uops up to and including the
+  // branch, or all of its uncommitted uops
+  function automatic int older_rows(int t, age_t branch, logic all);
     logic [RobRows-1:0] held;
     held = '0;
     for (int e = 0; e < RobEntries; e++) begin
-      if (rob_live[e] && rob_thread[e] == thread_t'(t) && !age_younger(rob_age[e], branch)) begin
+      if (rob_live[e] && rob_thread[e] == thread_t'(t) && (all || !age_younger(rob_age[e], branch))) begin
         held[e/RobCols] = 1'b1;
       end
     end
@@ -383,7 +387,8 @@ module dsc_top_chk
     for (int t = 0; t < NumThreads; t++) begin
       if (mispredict_taken[t]) branch_age[t] <= res[t].age;
       if (check_hit[t]) begin
-        view_older_rows[t] <= RobRowWidth'(older_rows(t, branch_age[t]));
+        view_older_rows[t] <= RobRowWidth'(older_rows(t, branch_age[t], 1'b0));
+        view_all_rows[t] <= RobRowWidth'(older_rows(t, branch_age[t], 1'b1));
         view_cap[t] <= RobRowWidth'(cap_taken(int'(cap_q[t])));
       end
     end
@@ -412,9 +417,9 @@ module dsc_top_chk
     assert property (room_missed[t] && !cap_stall[t] |-> view_other_short[t] && other_short[t] ##1 other_short[t])
     else
       $error(
-          "thread %0d: first uop of a %0s repair not covered in its select cycle (checks short %b) but not stalled by its older uops (%0d older rows, cap %0d), held back by its wrong path",
+          "thread %0d: first uop of a %0s repair not covered in its select cycle (checks short %b) but not stalled by its older uops (%0d older rows of %0d, cap %0d), held back by its wrong path",
           t, due_kind[t] == KindSecond ? "second-of-pair" : due_kind[t] == KindFirst ? "first-of-pair" : "single",
-          view_short[t], view_older_rows[t], view_cap[t]);
+          view_short[t], view_older_rows[t], view_all_rows[t], view_cap[t]);
   end
 
   always_ff @(posedge clk) begin
@@ -495,9 +500,11 @@ module dsc_top_chk
       short_late_kind <= '{default: KindSingle};
       short_late_mask <= '0;
       short_late_other <= '0;
+      cap_late <= '0;
     end else begin
       for (int t = 0; t < NumThreads; t++) begin
         short_late[t] <= 1'b0;
+        cap_late[t] <= 1'b0;
         if (check_missed[t]) begin
           unique case (due_kind[t])
             KindFirst:  dsc_chk_event("repair-bound-first-missed", t);
@@ -509,9 +516,11 @@ module dsc_top_chk
           else if (view_eligible[t]) dsc_chk_event(miss_event(due_kind[t], "other-thread"), t);
           else if (!view_fits[t] && cap_stall[t]) begin
             dsc_chk_event(miss_event(due_kind[t], "rob-cap"), 64 * int'(view_cap[t]) + int'(view_older_rows[t]));
-            $display("%m: thread %0d repair stall on its ROB cap: %0d rows of older uops, %0d for the first uop, cap %0d, checks short %b, covered %0s",
-                     t, view_older_rows[t], FirstRows, view_cap[t], view_short[t],
-                     select_fits_first[t] ? "in cycle 2" : "later or never");
+            $display("[%0t] thread %0d: repair stall on the ROB cap, %0d rows of older uops and %0d new row against a cap of %0d (%0d rows of all its uops), checks short %b, first uop covered %0s",
+                     $time, t, view_older_rows[t], FirstRows, view_cap[t], view_all_rows[t], view_short[t],
+                     select_fits_first[t] ? "in cycle 2" : "neither in the select cycle nor in the next");
+            if (select_fits_first[t]) dsc_chk_event("repair-rob-cap-covered", 2);
+            else cap_late[t] <= 1'b1;
           end else if (!view_fits[t] && select_fits_first[t])
             dsc_chk_event(miss_event(due_kind[t], "wrong-path"), int'(view_short[t]));
           else if (!view_fits[t]) begin
@@ -523,6 +532,7 @@ module dsc_top_chk
           if (due_kind[t] == KindSingle && bound_below_q[t] != '0)
             dsc_chk_event("repair-miss-bank-bound", int'(bound_below_q[t]));
         end
+        if (cap_late[t]) dsc_chk_event("repair-rob-cap-covered", select_fits_first[t] ? 3 : 4);
         if (short_late[t]) begin
           if (select_fits_first[t])
             dsc_chk_event(miss_event(short_late_kind[t], "wrong-path"), int'(short_late_mask[t]));
