@@ -16,7 +16,7 @@ module dsc_top_chk
     input logic                           penable,
     input logic                           pwrite,
     input logic       [ ApbAddrWidth-1:0] paddr,
-    input logic       [ ApbDataWidth-1:0] pwdata,
+    input logic       [  RobRowWidth-1:0] pwdata,
     input logic       [  CommitWidth-1:0] commit_valid,
     input commit_t    [  CommitWidth-1:0] commit,
     input age_t       [   NumThreads-1:0] flush_age,
@@ -320,7 +320,6 @@ module dsc_top_chk
   age_t        [NumThreads-1:0]                   branch_age;
 
   localparam int RobCheck = 9;
-  localparam int RobCapReset = 28;
   localparam int FirstRows = 1;
   localparam logic [SelectChecks-1:0] OtherChecks = ~(SelectChecks'(1) << RobCheck);
 
@@ -331,8 +330,8 @@ module dsc_top_chk
     if (!presetn) begin
       cap_q <= {NumThreads{RobRowWidth'(RobCapReset)}};
     end else if (psel && penable && pwrite) begin
-      if (paddr == ApbAddrWidth'(RegRobCap0)) cap_q[0] <= pwdata[RobRowWidth-1:0];
-      if (paddr == ApbAddrWidth'(RegRobCap1)) cap_q[1] <= pwdata[RobRowWidth-1:0];
+      if (paddr == ApbAddrWidth'(RegRobCap0)) cap_q[0] <= pwdata;
+      if (paddr == ApbAddrWidth'(RegRobCap1)) cap_q[1] <= pwdata;
     end
   end
 
@@ -372,11 +371,11 @@ module dsc_top_chk
 
   // Rows that hold the thread's uncommitted uops up to and including the
   // branch, or all of its uncommitted uops
-  function automatic int older_rows(int t, age_t branch, logic all);
+  function automatic int older_rows(thread_t t, age_t branch, logic all);
     logic [RobRows-1:0] held;
     held = '0;
     for (int e = 0; e < RobEntries; e++) begin
-      if (rob_live[e] && rob_thread[e] == thread_t'(t) && (all || !age_younger(rob_age[e], branch))) begin
+      if (rob_live[e] && rob_thread[e] == t && (all || !age_younger(rob_age[e], branch))) begin
         held[e/RobCols] = 1'b1;
       end
     end
@@ -387,8 +386,8 @@ module dsc_top_chk
     for (int t = 0; t < NumThreads; t++) begin
       if (mispredict_taken[t]) branch_age[t] <= res[t].age;
       if (check_hit[t]) begin
-        view_older_rows[t] <= RobRowWidth'(older_rows(t, branch_age[t], 1'b0));
-        view_all_rows[t] <= RobRowWidth'(older_rows(t, branch_age[t], 1'b1));
+        view_older_rows[t] <= RobRowWidth'(older_rows(thread_t'(t), branch_age[t], 1'b0));
+        view_all_rows[t] <= RobRowWidth'(older_rows(thread_t'(t), branch_age[t], 1'b1));
         view_cap[t] <= RobRowWidth'(cap_taken(int'(cap_q[t])));
       end
     end
@@ -807,7 +806,7 @@ bind dsc_top dsc_top_chk u_top_chk (
     .penable        (penable),
     .pwrite         (pwrite),
     .paddr          (paddr),
-    .pwdata         (pwdata),
+    .pwdata         (pwdata[dsc_pkg::RobRowWidth-1:0]),
     .commit_valid   (commit_valid),
     .commit         (commit),
     .flush_age      (flush_age),
