@@ -72,9 +72,10 @@ dsc_free         Six pops and six pushes a cycle per class, the partition of
                  the free counts after a repair's restore
 dsc_ckpt         Capture, coverage, exits resolving out of order from the
                  third cycle after R1, freeing exactly once, all 16 free
-                 when a thread drains, repair, repairs that end a waiting
-                 or running walk with the rename hold low in their cycle 1
-                 (at least 3 of each a seed)
+                 when a thread drains, repair, the repair heads registered
+                 for the free lists, repairs that end a waiting or running
+                 walk with the rename hold low in their cycle 1 (at least 3
+                 of each a seed)
 dsc_disp         Steering, ROB rows, ready table with poison, a source
                  meeting a broadcast left open for its bank, LSQ credits,
                  reads of a tag that the bundle before marked busy and of
@@ -89,12 +90,15 @@ dsc_replay       Poison bit allocation and clear, resolution filter, replay
                  outcome (counted, the run fails without one)
 dsc_rob          Traps at every position of a commit group, release bypass,
                  serializing flush, partial flush at repair, walks, full ROB with
-                 partial rows, alternation, rst_n in mid-traffic, a completion
-                 300 cycles before its late wakeup
+                 partial rows, alternation, rst_n in mid-traffic, late
+                 wakeups before and after their uop's completion, one 300
+                 cycles after it
 dsc_pm           Reset value and access of every register, counters and the
                  high-word latch, engine-wide counters in thread 0's block,
                  caps below occupancy, presetn alone and rst_n alone with an
-                 access in the first cycle after each
+                 access in the first cycle after each, both decode enables
+                 high from the cycle after a write that turns the trace path
+                 off (trace_off_wake)
 rename_tb        Rename, free lists and checkpoints through the rename block
                  against an independent serial-rename model
 sched_tb         Scheduler with replay against an independent cycle model
@@ -138,6 +142,10 @@ caps-full                 Thread 0 at the register maximum of both caps, a
                           ceiling, while thread 1 commits
 decode-only               The decode path alone
 trace-off                 Trace path disabled by register
+trace-off-idle            The trace path turned off four times while both threads
+                          hit on resident loops with both decode enables low,
+                          both enables high from the cycle after each write
+                          (smt2 only)
 slow-decode               Hits alternating with misses behind a slow decoder
 rate-loopN                Rename rate and map reads on trace-resident loops, no
                           decode group taken in the window
@@ -160,6 +168,16 @@ repair-wrong-path         A branch behind a chain of divides, whose wrong path
                           that cannot issue, each such repair counted, failing
                           on any repair-bound miss and on a miss held by the
                           wrong path (smt2 only)
+repair-wrong-path-tags    Thread 0 alone on a branch behind a divide chain, whose
+                          wrong path holds every free integer tag, failing when
+                          the first correct-path load of such a repair is
+                          dispatched after cycle 4 and on any repair-bound miss
+                          (smt2 only)
+repair-bank-share         Thread 0 alone on a branch behind a divide, whose wrong
+                          path waits behind a later divide and closes banks 0
+                          and 1 by the entries held while the entries that
+                          survive the squash leave room, failing on any
+                          repair-bound miss (smt2 only)
 alu-chain                 A chain of dependent one-cycle ALU uops, with pairs
                           issued in consecutive cycles counted
 cancel-squash             Memory uops announced in the cycle before their load's
@@ -206,6 +224,13 @@ replay-shadow             Memory uops dispatched in a missed load's shadow, and
                           multiply and FPU results reserved past its cancel
 replay-throttle           One thread missing and one not, with a low replay
                           threshold and with demotion off
+late-wake                 Divides, FP divides and square roots, missed loads,
+                          AMO, LR and SC writing a register, about half of them
+                          completed 20 to 400 cycles before their late wakeups
+                          (``--complete-before-wake 0.5``), their destinations
+                          soon written again. The reference fails a source
+                          selected while the late wakeup of its committed
+                          producer is still due
 replay-branch             A replayed trace branch that mispredicts, resolved at
                           the minimum latency (smt2 only)
 sweep-walk-release        A seed of the seed and rate sweep on the decode path with
