@@ -543,25 +543,44 @@ whose first uop retired after it.
 The checker ``dsc_top_chk`` is bound to dsc_top in both builds. It sees the
 top's ports and, as the one internal signal, the valid and thread of the bundle
 that thread select passes to R1, which holds that bundle in the cycle in which
-the signal shows it. Its assertions are given in the following table. The
-repair bound needs the trace ports, so it runs in the smt2 build only. A
-failed repair bound is printed as a warning and counted, and only the suites
-that name its event with ``--fail-on-event`` fail on it, because today's
-engine misses the bound in part of the repairs of each suite with mispredicts
-that was run (section 7). The other assertions stop the run as errors.
+the signal shows it, and thread select's checks on the first uop of each
+thread's queued line. Its assertions are given in the following table. The
+repair bounds need the trace ports, so they run in the smt2 build only. A
+failed assertion is an error, which the harness counts and which fails the
+run at its end.
+
+A checked repair is judged in its select cycle, which is cycle 1 for a single
+repair and for the thread served first of a pair, and cycle 2 for the thread
+served second. A repair whose first uop fits in the select cycle must have its
+bundle in R1 by the cycle after. A first uop that is short in the select cycle
+but fits within the two cycles after, once the squash and the return of the
+squashed ROB rows are over, was held back by the thread's wrong path and fails
+a_repair_room. A first uop that is still short then meets a back-end stall of
+the thread's older uops, which is counted by its cause and does not fail the
+run.
 
 ==========================  ========================================================
 Assertion                   Rule
 ==========================  ========================================================
 a_repair_bound              A mispredict accepted in cycle 0 with a valid checkpoint
                             reference, whose thread's trace request is taken in
-                            cycle 0 and hits in cycle 1, has its thread's bundle in
-                            R1 in cycle 1 or 2. The event is not checked when the
-                            other thread's mispredict is accepted in the same cycle,
-                            or when cycle 1 shows a full flush of the thread or a
-                            further mispredict on its lane.
+                            cycle 0 and hits in cycle 1, and whose first uop fits
+                            in cycle 1, has its thread's bundle in R1 in cycle 1 or
+                            2. The event is not checked when the other thread's
+                            mispredict is accepted in the same cycle, or when cycle
+                            1 shows a full flush of the thread or a further
+                            mispredict on its lane.
 a_repair_bound_first        The same rule for the thread whose request is taken when
                             both threads' mispredicts are accepted in one cycle
+a_repair_bound_second       Of such a pair, the thread whose request is taken in
+                            cycle 1 and hits in cycle 2, and whose first uop fits in
+                            cycle 2, has its bundle in R1 in cycle 2 or 3
+a_repair_room               A checked repair that misses its bound with its first
+                            uop short in the select cycle finds it short in the two
+                            cycles after as well
+a_bank_left                 The entries of banks 0 and 1 that a repair's squash
+                            leaves, counted from cycle 2, stay within the bound that
+                            thread select registered for them
 a_pair_request_order        When both threads' mispredicts are accepted in one
                             cycle, ``treq_ready[1]`` is low in that cycle
 a_no_notice_in_flush        No LSQ allocation lane carries a thread in a cycle in
@@ -585,15 +604,17 @@ Event                          Counted when
 =============================  ===============================================
 repair-bound                   A repair is checked by a_repair_bound (value:
                                thread)
-repair-bound-missed            a_repair_bound fails (value: thread)
+repair-bound-missed            Such a repair has no bundle in R1 by cycle 2,
+                               whatever the cause (value: thread)
 repair-bound-first-of-two      A repair is checked by a_repair_bound_first
-repair-bound-first-missed      a_repair_bound_first fails
+repair-bound-first-missed      The same for the thread served first
 repair-bound-second-of-two     The repair of the thread served second in a
                                pair, whose request is taken in cycle 1 and
                                hits in cycle 2, is checked by
                                a_repair_bound_second, which holds its bundle
                                to R1 by cycle 3 (value: thread)
-repair-bound-second-missed     a_repair_bound_second fails (value: thread)
+repair-bound-second-missed     Its bundle is not in R1 by cycle 3, whatever the
+                               cause (value: thread)
 repair-banks-full              A repair checked by a_repair_bound whose thread
                                holds more than its share (BankShare) of bank 0
                                and of bank 1 in cycle 1 (value: thread)
@@ -601,10 +622,10 @@ repair-bank-bound              A repairing thread picked in repair cycle 1
                                while its bound of bank 0 or bank 1 is below the
                                entries that it holds, in either build (value:
                                mask of those banks)
-repair-miss-bank-bound         A miss of a_repair_bound whose bound of bank 0
+repair-miss-bank-bound         A miss of a single repair whose bound of bank 0
                                or bank 1 was below the entries held in cycle 1,
                                counted beside its cause (value: the same mask)
-repair-miss-walk-hold          A miss of a_repair_bound whose thread had its
+repair-miss-walk-hold          A miss of a single repair whose thread had its
                                rename held for a walk in cycle 1 (value:
                                thread)
 repair-miss-no-line            A miss whose thread had no uop queued in
@@ -620,6 +641,18 @@ repair-miss-stall              A miss whose first uop is not covered in cycles 1
                                to 3, a back-end stall (value: the same mask)
 repair-miss-other              Any other miss (value: 1 when the other thread's
                                rename was held)
+pair-first-miss-CAUSE,         The causes above for the threads served first and
+pair-second-miss-CAUSE         second of a pair, judged in their select cycles
+repair-banks-held              A repair checked by a_repair_bound (value: 32
+                               times its entries of bank 0 in cycle 1 plus
+                               those of bank 1)
+repair-bank-closed             Such a repair, picked in cycle 1 by the bank
+                               bound, whose thread has no room left in bank 0
+                               or bank 1 by the entries held while the entries
+                               that survive the squash leave room (value: mask
+                               of those banks)
+repair-share-full              The same with both banks 0 and 1 closed (value:
+                               thread)
 pair-request-order             A cycle with both threads' mispredicts
                                accepted is checked by a_pair_request_order
                                (value: the thread whose request is taken, 2
@@ -653,10 +686,8 @@ together, 5 bank 2, 6 bank 3, 7 load credits, 8 store credits, 9 ROB rows and
 10 the scheduler cap. The cause of a miss is read from thread select's own
 checks in cycles 1 to 3, so the split between the wrong path and a back-end
 stall rests on those checks, while the miss itself is seen at the ports.
-Every miss counts under exactly one cause. The top checker's a_bank_left holds
-in every suite of both builds that the entries of bank 0 and bank 1 that a
-repair's squash leaves, counted in cycle 2, stay within the bound that thread
-select registered for them. The dispatch checker's a_bank_fits,
+Every miss counts under exactly one cause. a_bank_left runs in every suite of
+both builds. The dispatch checker's a_bank_fits,
 a_rows_fit, a_credits_fit and a_store_credits_fit hold in every suite that a
 bundle in D fits the thread's room in each bank, the free ROB rows and its LSQ
 credits, so no bank, row pool or credit count is overfilled and dispatch never
