@@ -499,6 +499,9 @@ full-flush-both           As full-flush-loaded, while the other thread also
                           it
 full-flush-alone          As full-flush-loaded, after the other thread has
                           finished
+wrong-path-tags           A single repair that hits in cycle 1, whose first
+                          correct-path uop is a load, while the thread's wrong
+                          path holds its free integer tags
 ========================  =====================================================
 
 The full-flush suites run ``flushfill.S`` on both threads. Each step of its
@@ -541,10 +544,10 @@ also checks that every install notice after an invalidate belongs to a block
 whose first uop retired after it.
 
 The checker ``dsc_top_chk`` is bound to dsc_top in both builds. It sees the
-top's ports and, as the one internal signal, the valid and thread of the bundle
-that thread select passes to R1, which holds that bundle in the cycle in which
-the signal shows it, and thread select's checks on the first uop of each
-thread's queued line. Its assertions are given in the following table. The
+top's ports and, inside thread select, the valid and thread of the bundle
+passed to R1, which holds that bundle in the cycle in which the signal shows
+it, the checks on the first uop of each thread's queued line and the bank
+bounds of a repair. Its assertions are given in the following table. The
 repair bounds need the trace ports, so they run in the smt2 build only. A
 failed assertion is an error, which the harness counts and which fails the
 run at its end.
@@ -564,17 +567,18 @@ Assertion                   Rule
 ==========================  ========================================================
 a_repair_bound              A mispredict accepted in cycle 0 with a valid checkpoint
                             reference, whose thread's trace request is taken in
-                            cycle 0 and hits in cycle 1, and whose first uop fits
-                            in cycle 1, has its thread's bundle in R1 in cycle 1 or
-                            2. The event is not checked when the other thread's
+                            cycle 0 and hits in cycle 1, has its thread's bundle in
+                            R1 in cycle 1 or 2, unless in cycle 1 its line is
+                            queued, its rename is not held and its first uop does
+                            not fit. The event is not checked when the other thread's
                             mispredict is accepted in the same cycle, or when cycle
                             1 shows a full flush of the thread or a further
                             mispredict on its lane.
 a_repair_bound_first        The same rule for the thread whose request is taken when
                             both threads' mispredicts are accepted in one cycle
 a_repair_bound_second       Of such a pair, the thread whose request is taken in
-                            cycle 1 and hits in cycle 2, and whose first uop fits in
-                            cycle 2, has its bundle in R1 in cycle 2 or 3
+                            cycle 1 and hits in cycle 2 has its bundle in R1 in
+                            cycle 2 or 3, with the same exception in cycle 2
 a_repair_room               A checked repair that misses its bound with its first
                             uop short in the select cycle finds it short in the two
                             cycles after as well
