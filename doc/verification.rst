@@ -707,35 +707,50 @@ so mispredict-beside-notice counts the bundle of cycle 0, and a_no_notice_in_flu
 checks that the bundle of cycle 1 gives no notice.
 
 The events of the suites that name them were counted as the following table
-shows, one run each of ``make top-<suite>`` in each build, where a pick by
-the bank bound is a count of repair-bank-bound. The failing runs are listed in
-the known issues.
+shows, one run each of ``make top-<suite>``, where a pick by the bank bound is
+a count of repair-bank-bound and a miss held by the wrong path fails
+a_repair_room. The smt2 rows of the repair suites, qsort-sha, recovery-walk,
+corner-simultaneous-walk and cancel-squash were run on the present sources.
+The full-flush, full-flush-swap, alu-chain and walk-older-mispredict rows and
+every lite row were not run again on them. The failing runs are listed in the
+known issues.
 
 ========================  =====  ========================================================
 Suite                     Build  Events
 ========================  =====  ========================================================
-repair                    smt2   1,473 repairs checked, none missed the bound, 1,136
-                                 picks by the bank bound, 263 pairs with the lookup
+repair                    smt2   1,454 repairs checked, none missed the bound, 1,082
+                                 picks by the bank bound, 279 pairs with the lookup
                                  port given to thread 0
 repair-bound              smt2   2,004 repairs checked, none missed the bound, 1,236
                                  picks by the bank bound
 repair-wrong-path         smt2   678 repairs checked, none missed the bound, 22 with
                                  the thread above its share of banks 0 and 1, 649
                                  picks by the bank bound
+repair-wrong-path-tags    smt2   939 repairs checked, none missed the bound, 141 with
+                                 the wrong path holding the free integer tags, each
+                                 of whose first loads was dispatched in cycle 4, 894
+                                 picks by the bank bound
+repair-bank-share         smt2   245 repairs checked, none missed the bound, 6 with
+                                 banks 0 and 1 closed by the wrong path and 35 more
+                                 with bank 1 closed, 116 with the thread above its
+                                 share of both, 263 picks by the bank bound
 repair-pairs              smt2   97 pairs, the lookup port given to thread 0 in all,
                                  thread 1's bundle in R1 in cycle 3 in all 93 timed,
                                  88 first and 89 second threads checked, none
                                  missed, 1,858 single repairs checked, none missed
 qsort-sha                 smt2   807 repairs checked, none missed the bound, 638
                                  picks by the bank bound
-recovery-walk             smt2   3,869 repairs checked, 98 missed the bound (counted
-                                 only), 51 pairs with the lookup port given to thread 0
-corner-simultaneous-walk  smt2   12,984 repairs checked, 402 missed the bound, 3 of
-                                 385 first threads and 57 of 404 second threads of a
-                                 pair missed (counted only), 681 pairs with the lookup
-                                 port given to thread 0, 67 pairs with a thread
-                                 mid-walk, all of them an older mispredict of a walk's
-                                 middle beside one of the other thread (seed 63)
+recovery-walk             smt2   3,772 repairs checked, 64 missed the bound (55
+                                 back-end stalls, 9 held by the wrong path), none of
+                                 1 first and 29 second threads of a pair missed, 48
+                                 pairs with the lookup port given to thread 0
+corner-simultaneous-walk  smt2   12,484 repairs checked, 173 missed the bound (143
+                                 back-end stalls, 30 held by the wrong path), 2 of 452
+                                 first and 2 of 457 second threads of a pair missed,
+                                 all back-end stalls, 781 pairs with the lookup port
+                                 given to thread 0, 84 pairs with a thread mid-walk,
+                                 all of them an older mispredict of a walk's middle
+                                 beside one of the other thread (seed 63)
 corner-simultaneous-walk  lite   107 pairs with a thread mid-walk, all of them an older
                                  mispredict of a walk's middle beside one of the other
                                  thread
@@ -758,12 +773,13 @@ full-flush-swap           lite   683 of thread 1 (120 by a trap), 355 with every
                                  held, 53 with thread 1's held too
 alu-chain                 smt2   43,428 back-to-back ALU pairs
 alu-chain                 lite   41,504 back-to-back ALU pairs
-cancel-squash             smt2   1,318 repairs checked, 13 missed the bound (counted
-                                 only), 1,073 picks by the bank bound; before the
+cancel-squash             smt2   1,319 repairs checked, 13 missed the bound (3
+                                 back-end stalls, 10 held by the wrong path), 1,135
+                                 picks by the bank bound. Before the
                                  registered resolution, 185 consumers announced before
                                  the cancel, 501 poisoned wakeups and no mispredict
                                  beside an LSQ notice (failed)
-cancel-squash             lite   Passes with the registered resolution; before it, 106
+cancel-squash             lite   Passes with the registered resolution. Before it, 106
                                  consumers announced before the cancel, 462 poisoned
                                  wakeups and no mispredict beside an LSQ notice (failed)
 walk-older-mispredict     smt2   10 walk middles, 10 older mispredicts presented, each
