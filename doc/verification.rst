@@ -847,7 +847,21 @@ Case   Test                                               State
        suite; repair-bound suite; miss causes counted in
        the repair suites; dsc_tsel case_repair_rows,
        case_repair_banks and case_repair_tags; dsc_free
-       counts after a restore; a_repair_free_held
+       counts after a restore; a_repair_free_held;
+       a_repair_room; repair-bank-share suite
+24     dsc_ckpt repairs that end a waiting or running     run
+       walk; a_rename_hold
+25     late-wake suite in both builds; dsc_rob late       run
+       wakeups in either order; a_late_woken
+26     trace-off-idle suite; dsc_pm trace_off_wake;       run
+       a_trace_off_wakes
+27     Synthesis of every unit with the resets timed;     run
+       reset suites of both builds;
+       a_poison_quiet_in_reset
+28     repair-wrong-path-tags suite; dsc_tsel             run
+       case_repair_tags; dsc_free counts after a
+       restore; dsc_ckpt repair heads;
+       a_repair_free_held; a_repair_r1_empty
 =====  =================================================  =================
 
 The counterexamples of the replay models are directed unit tests of
