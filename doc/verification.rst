@@ -385,6 +385,20 @@ the cycle in which its operands are ready again, or from the end of a demotion
 window, and fails a run whose delay exceeds the bound of the specification.
 The replay events are printed per thread beside ``CntReplays``.
 
+With ``--complete-before-wake P`` the cluster completes a late uop (a divide,
+an FP divide or square root, a missed load, an AMO, an LR, or an SC that writes
+a register) before its late wakeup with probability P, and holds the wakeup 20
+to 400 cycles past the completion. The reference model fails a source selected
+while the late wakeup of its committed producer is still due. The run prints
+the results completed early and the wakeups that came after their uop's commit
+or after the tag's next writer issued.
+
+With ``--trace-off-idle N`` the harness writes the trace path off N times, each
+once both decode enables are low, and on again 16 cycles later. A run fails
+unless both enables are high and neither trace request is ready from the cycle
+after each write until the path is on again, and fails when no write found
+both enables low.
+
 Repair latency is read from the event counters. With ``--repair-probe`` the
 harness holds a sampled mispredict resolution until its thread's repair and
 walk counters have been read, presents it in the setup cycle of a read of the
