@@ -1628,13 +1628,17 @@ Speculative load wakeup and poison              dsc_sched, dsc_replay       repl
 Load miss and conflict cancel, replay throttle  dsc_sched, dsc_replay       lsq-customer, replay-random-N,
                                                                             replay-throttle, replay-branch (smt2)
 Commit, traps and serializing uops              dsc_rob                     trap-fencei, corner-trap-mid-trace (smt2)
-Power enables, registers and counters           dsc_pm                      reset-preset, comparators, rate-loopN (smt2)
+Late results completed before their wakeup      dsc_rob                     late-wake
+Power enables, registers and counters           dsc_pm                      reset-preset, comparators, rate-loopN (smt2),
+                                                                            trace-off-idle (smt2)
 Resets in mid-traffic                           dsc_top                     reset-rst, reset-rst-2, reset-preset
 Registered resolution lanes                     dsc_replay, dsc_rob,        repair (smt2), repair-bound (smt2),
                                                 dsc_ckpt, dsc_tsel          repair-pairs (smt2), cancel-squash
 ROB row bound of a repair's cycles 1 and 2      dsc_tsel                    repair (smt2), repair-bound (smt2),
                                                                             recovery-walk, cancel-squash
-Repair tags counted after the restore           dsc_tsel, dsc_free,         recovery-walk (smt2),
-                                                dsc_ckpt                    corner-simultaneous-walk (smt2)
+Bank bound of a repair                          dsc_tsel                    repair-wrong-path (smt2), repair-bank-share
+                                                                            (smt2)
+Repair tags counted after the restore           dsc_tsel, dsc_free,         repair-wrong-path-tags (smt2), recovery-walk
+                                                dsc_ckpt                    (smt2), corner-simultaneous-walk (smt2)
 Cancel matched a cycle early, R3 placement      dsc_sched, dsc_disp         replay-random-N, cancel-squash, alu-chain
 ==============================================  ==========================  ==============================================
