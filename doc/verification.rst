@@ -72,9 +72,10 @@ dsc_free         Six pops and six pushes a cycle per class, the partition of
                  the free counts after a repair's restore
 dsc_ckpt         Capture, coverage, exits resolving out of order from the
                  third cycle after R1, freeing exactly once, all 16 free
-                 when a thread drains, repair, repairs that end a waiting
-                 or running walk with the rename hold low in their cycle 1
-                 (at least 3 of each a seed)
+                 when a thread drains, repair, the repair heads registered
+                 for the free lists, repairs that end a waiting or running
+                 walk with the rename hold low in their cycle 1 (at least 3
+                 of each a seed)
 dsc_disp         Steering, ROB rows, ready table with poison, a source
                  meeting a broadcast left open for its bank, LSQ credits,
                  reads of a tag that the bundle before marked busy and of
@@ -89,12 +90,15 @@ dsc_replay       Poison bit allocation and clear, resolution filter, replay
                  outcome (counted, the run fails without one)
 dsc_rob          Traps at every position of a commit group, release bypass,
                  serializing flush, partial flush at repair, walks, full ROB with
-                 partial rows, alternation, rst_n in mid-traffic, a completion
-                 300 cycles before its late wakeup
+                 partial rows, alternation, rst_n in mid-traffic, late
+                 wakeups before and after their uop's completion, one 300
+                 cycles after it
 dsc_pm           Reset value and access of every register, counters and the
                  high-word latch, engine-wide counters in thread 0's block,
                  caps below occupancy, presetn alone and rst_n alone with an
-                 access in the first cycle after each
+                 access in the first cycle after each, both decode enables
+                 high from the cycle after a write that turns the trace path
+                 off (trace_off_wake)
 rename_tb        Rename, free lists and checkpoints through the rename block
                  against an independent serial-rename model
 sched_tb         Scheduler with replay against an independent cycle model
@@ -138,6 +142,10 @@ caps-full                 Thread 0 at the register maximum of both caps, a
                           ceiling, while thread 1 commits
 decode-only               The decode path alone
 trace-off                 Trace path disabled by register
+trace-off-idle            The trace path turned off four times while both threads
+                          hit on resident loops with both decode enables low,
+                          both enables high from the cycle after each write
+                          (smt2 only)
 slow-decode               Hits alternating with misses behind a slow decoder
 rate-loopN                Rename rate and map reads on trace-resident loops, no
                           decode group taken in the window
@@ -160,6 +168,16 @@ repair-wrong-path         A branch behind a chain of divides, whose wrong path
                           that cannot issue, each such repair counted, failing
                           on any repair-bound miss and on a miss held by the
                           wrong path (smt2 only)
+repair-wrong-path-tags    Thread 0 alone on a branch behind a divide chain, whose
+                          wrong path holds every free integer tag, failing when
+                          the first correct-path load of such a repair is
+                          dispatched after cycle 4 and on any repair-bound miss
+                          (smt2 only)
+repair-bank-share         Thread 0 alone on a branch behind a divide, whose wrong
+                          path waits behind a later divide and closes banks 0
+                          and 1 by the entries held while the entries that
+                          survive the squash leave room, failing on any
+                          repair-bound miss (smt2 only)
 alu-chain                 A chain of dependent one-cycle ALU uops, with pairs
                           issued in consecutive cycles counted
 cancel-squash             Memory uops announced in the cycle before their load's
@@ -206,6 +224,13 @@ replay-shadow             Memory uops dispatched in a missed load's shadow, and
                           multiply and FPU results reserved past its cancel
 replay-throttle           One thread missing and one not, with a low replay
                           threshold and with demotion off
+late-wake                 Divides, FP divides and square roots, missed loads,
+                          AMO, LR and SC writing a register, about half of them
+                          completed 20 to 400 cycles before their late wakeups
+                          (``--complete-before-wake 0.5``), their destinations
+                          soon written again. The reference fails a source
+                          selected while the late wakeup of its committed
+                          producer is still due
 replay-branch             A replayed trace branch that mispredicts, resolved at
                           the minimum latency (smt2 only)
 sweep-walk-release        A seed of the seed and rate sweep on the decode path with
@@ -360,6 +385,20 @@ the cycle in which its operands are ready again, or from the end of a demotion
 window, and fails a run whose delay exceeds the bound of the specification.
 The replay events are printed per thread beside ``CntReplays``.
 
+With ``--complete-before-wake P`` the cluster completes a late uop (a divide,
+an FP divide or square root, a missed load, an AMO, an LR, or an SC that writes
+a register) before its late wakeup with probability P, and holds the wakeup 20
+to 400 cycles past the completion. The reference model fails a source selected
+while the late wakeup of its committed producer is still due. The run prints
+the results completed early and the wakeups that came after their uop's commit
+or after the tag's next writer issued.
+
+With ``--trace-off-idle N`` the harness writes the trace path off N times, each
+once both decode enables are low, and on again 16 cycles later. A run fails
+unless both enables are high and neither trace request is ready from the cycle
+after each write until the path is on again, and fails when no write found
+both enables low.
+
 Repair latency is read from the event counters. With ``--repair-probe`` the
 harness holds a sampled mispredict resolution until its thread's repair and
 walk counters have been read, presents it in the setup cycle of a read of the
@@ -474,6 +513,9 @@ full-flush-both           As full-flush-loaded, while the other thread also
                           it
 full-flush-alone          As full-flush-loaded, after the other thread has
                           finished
+wrong-path-tags           A single repair that hits in cycle 1, whose first
+                          correct-path uop is a load, while the thread's wrong
+                          path holds its free integer tags
 ========================  =====================================================
 
 The full-flush suites run ``flushfill.S`` on both threads. Each step of its
@@ -516,14 +558,23 @@ also checks that every install notice after an invalidate belongs to a block
 whose first uop retired after it.
 
 The checker ``dsc_top_chk`` is bound to dsc_top in both builds. It sees the
-top's ports and, as the one internal signal, the valid and thread of the bundle
-that thread select passes to R1, which holds that bundle in the cycle in which
-the signal shows it. Its assertions are given in the following table. The
-repair bound needs the trace ports, so it runs in the smt2 build only. A
-failed repair bound is printed as a warning and counted, and only the suites
-that name its event with ``--fail-on-event`` fail on it, because today's
-engine misses the bound in part of the repairs of each suite with mispredicts
-that was run (section 7). The other assertions stop the run as errors.
+top's ports and, inside thread select, the valid and thread of the bundle
+passed to R1, which holds that bundle in the cycle in which the signal shows
+it, the checks on the first uop of each thread's queued line and the bank
+bounds of a repair. Its assertions are given in the following table. The
+repair bounds need the trace ports, so they run in the smt2 build only. A
+failed assertion is an error, which the harness counts and which fails the
+run at its end.
+
+A checked repair is judged in its select cycle, which is cycle 1 for a single
+repair and for the thread served first of a pair, and cycle 2 for the thread
+served second. A repair whose first uop fits in the select cycle must have its
+bundle in R1 by the cycle after. A first uop that is short in the select cycle
+but fits within the two cycles after, once the squash and the return of the
+squashed ROB rows are over, was held back by the thread's wrong path and fails
+a_repair_room. A first uop that is still short then meets a back-end stall of
+the thread's older uops, which is counted by its cause and does not fail the
+run.
 
 ==========================  ========================================================
 Assertion                   Rule
@@ -531,12 +582,23 @@ Assertion                   Rule
 a_repair_bound              A mispredict accepted in cycle 0 with a valid checkpoint
                             reference, whose thread's trace request is taken in
                             cycle 0 and hits in cycle 1, has its thread's bundle in
-                            R1 in cycle 1 or 2. The event is not checked when the
-                            other thread's mispredict is accepted in the same cycle,
-                            or when cycle 1 shows a full flush of the thread or a
-                            further mispredict on its lane.
+                            R1 in cycle 1 or 2, unless in cycle 1 its line is
+                            queued, its rename is not held and its first uop does
+                            not fit. The event is not checked when the other thread's
+                            mispredict is accepted in the same cycle, or when cycle
+                            1 shows a full flush of the thread or a further
+                            mispredict on its lane.
 a_repair_bound_first        The same rule for the thread whose request is taken when
                             both threads' mispredicts are accepted in one cycle
+a_repair_bound_second       Of such a pair, the thread whose request is taken in
+                            cycle 1 and hits in cycle 2 has its bundle in R1 in
+                            cycle 2 or 3, with the same exception in cycle 2
+a_repair_room               A checked repair that misses its bound with its first
+                            uop short in the select cycle finds it short in the two
+                            cycles after as well
+a_bank_left                 The entries of banks 0 and 1 that a repair's squash
+                            leaves, counted from cycle 2, stay within the bound that
+                            thread select registered for them
 a_pair_request_order        When both threads' mispredicts are accepted in one
                             cycle, ``treq_ready[1]`` is low in that cycle
 a_no_notice_in_flush        No LSQ allocation lane carries a thread in a cycle in
@@ -560,15 +622,17 @@ Event                          Counted when
 =============================  ===============================================
 repair-bound                   A repair is checked by a_repair_bound (value:
                                thread)
-repair-bound-missed            a_repair_bound fails (value: thread)
+repair-bound-missed            Such a repair has no bundle in R1 by cycle 2,
+                               whatever the cause (value: thread)
 repair-bound-first-of-two      A repair is checked by a_repair_bound_first
-repair-bound-first-missed      a_repair_bound_first fails
+repair-bound-first-missed      The same for the thread served first
 repair-bound-second-of-two     The repair of the thread served second in a
                                pair, whose request is taken in cycle 1 and
                                hits in cycle 2, is checked by
                                a_repair_bound_second, which holds its bundle
                                to R1 by cycle 3 (value: thread)
-repair-bound-second-missed     a_repair_bound_second fails (value: thread)
+repair-bound-second-missed     Its bundle is not in R1 by cycle 3, whatever the
+                               cause (value: thread)
 repair-banks-full              A repair checked by a_repair_bound whose thread
                                holds more than its share (BankShare) of bank 0
                                and of bank 1 in cycle 1 (value: thread)
@@ -576,10 +640,10 @@ repair-bank-bound              A repairing thread picked in repair cycle 1
                                while its bound of bank 0 or bank 1 is below the
                                entries that it holds, in either build (value:
                                mask of those banks)
-repair-miss-bank-bound         A miss of a_repair_bound whose bound of bank 0
+repair-miss-bank-bound         A miss of a single repair whose bound of bank 0
                                or bank 1 was below the entries held in cycle 1,
                                counted beside its cause (value: the same mask)
-repair-miss-walk-hold          A miss of a_repair_bound whose thread had its
+repair-miss-walk-hold          A miss of a single repair whose thread had its
                                rename held for a walk in cycle 1 (value:
                                thread)
 repair-miss-no-line            A miss whose thread had no uop queued in
@@ -595,6 +659,18 @@ repair-miss-stall              A miss whose first uop is not covered in cycles 1
                                to 3, a back-end stall (value: the same mask)
 repair-miss-other              Any other miss (value: 1 when the other thread's
                                rename was held)
+pair-first-miss-CAUSE,         The causes above for the threads served first and
+pair-second-miss-CAUSE         second of a pair, judged in their select cycles
+repair-banks-held              A repair checked by a_repair_bound (value: 32
+                               times its entries of bank 0 in cycle 1 plus
+                               those of bank 1)
+repair-bank-closed             Such a repair, picked in cycle 1 by the bank
+                               bound, whose thread has no room left in bank 0
+                               or bank 1 by the entries held while the entries
+                               that survive the squash leave room (value: mask
+                               of those banks)
+repair-share-full              The same with both banks 0 and 1 closed (value:
+                               thread)
 pair-request-order             A cycle with both threads' mispredicts
                                accepted is checked by a_pair_request_order
                                (value: the thread whose request is taken, 2
@@ -628,10 +704,8 @@ together, 5 bank 2, 6 bank 3, 7 load credits, 8 store credits, 9 ROB rows and
 10 the scheduler cap. The cause of a miss is read from thread select's own
 checks in cycles 1 to 3, so the split between the wrong path and a back-end
 stall rests on those checks, while the miss itself is seen at the ports.
-Every miss counts under exactly one cause. The top checker's a_bank_left holds
-in every suite of both builds that the entries of bank 0 and bank 1 that a
-repair's squash leaves, counted in cycle 2, stay within the bound that thread
-select registered for them. The dispatch checker's a_bank_fits,
+Every miss counts under exactly one cause. a_bank_left runs in every suite of
+both builds. The dispatch checker's a_bank_fits,
 a_rows_fit, a_credits_fit and a_store_credits_fit hold in every suite that a
 bundle in D fits the thread's room in each bank, the free ROB rows and its LSQ
 credits, so no bank, row pool or credit count is overfilled and dispatch never
@@ -647,35 +721,50 @@ so mispredict-beside-notice counts the bundle of cycle 0, and a_no_notice_in_flu
 checks that the bundle of cycle 1 gives no notice.
 
 The events of the suites that name them were counted as the following table
-shows, one run each of ``make top-<suite>`` in each build, where a pick by
-the bank bound is a count of repair-bank-bound. The failing runs are listed in
-the known issues.
+shows, one run each of ``make top-<suite>``, where a pick by the bank bound is
+a count of repair-bank-bound and a miss held by the wrong path fails
+a_repair_room. The smt2 rows of the repair suites, qsort-sha, recovery-walk,
+corner-simultaneous-walk and cancel-squash were run on the present sources.
+The full-flush, full-flush-swap, alu-chain and walk-older-mispredict rows and
+every lite row were not run again on them. The failing runs are listed in the
+known issues.
 
 ========================  =====  ========================================================
 Suite                     Build  Events
 ========================  =====  ========================================================
-repair                    smt2   1,473 repairs checked, none missed the bound, 1,136
-                                 picks by the bank bound, 263 pairs with the lookup
+repair                    smt2   1,454 repairs checked, none missed the bound, 1,082
+                                 picks by the bank bound, 279 pairs with the lookup
                                  port given to thread 0
 repair-bound              smt2   2,004 repairs checked, none missed the bound, 1,236
                                  picks by the bank bound
 repair-wrong-path         smt2   678 repairs checked, none missed the bound, 22 with
                                  the thread above its share of banks 0 and 1, 649
                                  picks by the bank bound
+repair-wrong-path-tags    smt2   939 repairs checked, none missed the bound, 141 with
+                                 the wrong path holding the free integer tags, each
+                                 of whose first loads was dispatched in cycle 4, 894
+                                 picks by the bank bound
+repair-bank-share         smt2   245 repairs checked, none missed the bound, 6 with
+                                 banks 0 and 1 closed by the wrong path and 35 more
+                                 with bank 1 closed, 116 with the thread above its
+                                 share of both, 263 picks by the bank bound
 repair-pairs              smt2   97 pairs, the lookup port given to thread 0 in all,
                                  thread 1's bundle in R1 in cycle 3 in all 93 timed,
                                  88 first and 89 second threads checked, none
                                  missed, 1,858 single repairs checked, none missed
 qsort-sha                 smt2   807 repairs checked, none missed the bound, 638
                                  picks by the bank bound
-recovery-walk             smt2   3,869 repairs checked, 98 missed the bound (counted
-                                 only), 51 pairs with the lookup port given to thread 0
-corner-simultaneous-walk  smt2   12,984 repairs checked, 402 missed the bound, 3 of
-                                 385 first threads and 57 of 404 second threads of a
-                                 pair missed (counted only), 681 pairs with the lookup
-                                 port given to thread 0, 67 pairs with a thread
-                                 mid-walk, all of them an older mispredict of a walk's
-                                 middle beside one of the other thread (seed 63)
+recovery-walk             smt2   3,772 repairs checked, 64 missed the bound (55
+                                 back-end stalls, 9 held by the wrong path), none of
+                                 1 first and 29 second threads of a pair missed, 48
+                                 pairs with the lookup port given to thread 0
+corner-simultaneous-walk  smt2   12,484 repairs checked, 173 missed the bound (143
+                                 back-end stalls, 30 held by the wrong path), 2 of 452
+                                 first and 2 of 457 second threads of a pair missed,
+                                 all back-end stalls, 781 pairs with the lookup port
+                                 given to thread 0, 84 pairs with a thread mid-walk,
+                                 all of them an older mispredict of a walk's middle
+                                 beside one of the other thread (seed 63)
 corner-simultaneous-walk  lite   107 pairs with a thread mid-walk, all of them an older
                                  mispredict of a walk's middle beside one of the other
                                  thread
@@ -698,12 +787,13 @@ full-flush-swap           lite   683 of thread 1 (120 by a trap), 355 with every
                                  held, 53 with thread 1's held too
 alu-chain                 smt2   43,428 back-to-back ALU pairs
 alu-chain                 lite   41,504 back-to-back ALU pairs
-cancel-squash             smt2   1,318 repairs checked, 13 missed the bound (counted
-                                 only), 1,073 picks by the bank bound; before the
+cancel-squash             smt2   1,319 repairs checked, 13 missed the bound (3
+                                 back-end stalls, 10 held by the wrong path), 1,135
+                                 picks by the bank bound. Before the
                                  registered resolution, 185 consumers announced before
                                  the cancel, 501 poisoned wakeups and no mispredict
                                  beside an LSQ notice (failed)
-cancel-squash             lite   Passes with the registered resolution; before it, 106
+cancel-squash             lite   Passes with the registered resolution. Before it, 106
                                  consumers announced before the cancel, 462 poisoned
                                  wakeups and no mispredict beside an LSQ notice (failed)
 walk-older-mispredict     smt2   10 walk middles, 10 older mispredicts presented, each
@@ -771,7 +861,21 @@ Case   Test                                               State
        suite; repair-bound suite; miss causes counted in
        the repair suites; dsc_tsel case_repair_rows,
        case_repair_banks and case_repair_tags; dsc_free
-       counts after a restore; a_repair_free_held
+       counts after a restore; a_repair_free_held;
+       a_repair_room; repair-bank-share suite
+24     dsc_ckpt repairs that end a waiting or running     run
+       walk; a_rename_hold
+25     late-wake suite in both builds; dsc_rob late       run
+       wakeups in either order; a_late_woken
+26     trace-off-idle suite; dsc_pm trace_off_wake;       run
+       a_trace_off_wakes
+27     Synthesis of every unit with the resets timed;     run
+       reset suites of both builds;
+       a_poison_quiet_in_reset
+28     repair-wrong-path-tags suite; dsc_tsel             run
+       case_repair_tags; dsc_free counts after a
+       restore; dsc_ckpt repair heads;
+       a_repair_free_held; a_repair_r1_empty
 =====  =================================================  =================
 
 The counterexamples of the replay models are directed unit tests of
