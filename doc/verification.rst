@@ -570,11 +570,15 @@ A checked repair is judged in its select cycle, which is cycle 1 for a single
 repair and for the thread served first of a pair, and cycle 2 for the thread
 served second. A repair whose first uop fits in the select cycle must have its
 bundle in R1 by the cycle after. A first uop that is short in the select cycle
-but fits within the two cycles after, once the squash and the return of the
-squashed ROB rows are over, was held back by the thread's wrong path and fails
-a_repair_room. A first uop that is still short then meets a back-end stall of
-the thread's older uops, which is counted by its cause and does not fail the
-run.
+meets a back-end stall only when the thread's older uops alone leave it no
+room, which is counted by its cause and does not fail the run. For ROB rows
+the checker judges this from its own record of the uops dispatched, committed
+and flushed: the rows that hold the thread's uncommitted uops up to and
+including the branch, with one new row for the first uop, above the thread's
+ROB cap (rob-cap). For the other checks a stall is a check that stays short in
+the select cycle and in the two cycles after, once the squash and the return
+of the squashed rows are over. Every other miss was held back by the thread's
+wrong path and fails a_repair_room.
 
 ==========================  ========================================================
 Assertion                   Rule
@@ -754,14 +758,15 @@ repair-pairs              smt2   97 pairs, the lookup port given to thread 0 in 
                                  missed, 1,858 single repairs checked, none missed
 qsort-sha                 smt2   807 repairs checked, none missed the bound, 638
                                  picks by the bank bound
-recovery-walk             smt2   3,772 repairs checked, 64 missed the bound (55
-                                 back-end stalls, 9 held by the wrong path), none of
+recovery-walk             smt2   3,772 repairs checked, 64 missed the bound (59
+                                 stalls on the ROB cap, 5 held by the wrong path on
+                                 ROB rows), none of
                                  1 first and 29 second threads of a pair missed, 48
                                  pairs with the lookup port given to thread 0
-corner-simultaneous-walk  smt2   12,484 repairs checked, 173 missed the bound (143
-                                 back-end stalls, 30 held by the wrong path), 2 of 452
-                                 first and 2 of 457 second threads of a pair missed,
-                                 all back-end stalls, 781 pairs with the lookup port
+corner-simultaneous-walk  smt2   12,484 repairs checked, 173 missed the bound (161
+                                 stalls on the ROB cap, 12 held by the wrong path on
+                                 ROB rows), 2 of 452 first and 2 of 457 second threads
+                                 of a pair missed, all stalls on the ROB cap, 781 pairs with the lookup port
                                  given to thread 0, 84 pairs with a thread mid-walk,
                                  all of them an older mispredict of a walk's middle
                                  beside one of the other thread (seed 63)
