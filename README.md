@@ -118,28 +118,30 @@ The following results were measured, each by the make target named.
 | Map reads per trace-path uop, divide-chain program     | 0.785 (target 0.7 at most, missed)       | `make top-comparators`             |
 | Trace-cache hit fraction in the rate windows           | 1.000                                    | `make top-rate-loop<N>`            |
 | Comparators enabled, scheduler half full (64 of 96)    | 14.5% smt2 (target under 40%)            | `make top-comparators`             |
-| Repair latency, single trace-exit repairs with a checkpoint | 2 cycles in all 238 sampled (target 2); none of 2,004 checked at the ports misses it | `make top-repair`, `make top-repair-bound` |
+| Repair latency, single trace-exit repairs with a checkpoint, suites that meet it | 2 cycles (target 2) in every repair checked at the ports: 1,454 of top-repair, 2,004 of top-repair-bound, 678 of top-repair-wrong-path, 939 of top-repair-wrong-path-tags, 245 of top-repair-bank-share, 1,858 of top-repair-pairs and 807 of top-qsort-sha | `make top-<suite>` (smt2) |
+| Repair latency, single trace-exit repairs with a checkpoint, suites that miss it | missed in 13 of 1,319 (top-cancel-squash: 10 held by the wrong path on banks 0 and 1, 3 back-end stalls), 64 of 3,772 (top-recovery-walk: 5 held by the wrong path on ROB rows, 59 stalls on the ROB cap) and 173 of 12,484 (top-corner-simultaneous-walk: 12 held by the wrong path on ROB rows, 161 stalls on the ROB cap); each of these suites fails on the misses held by the wrong path | `make top-<suite>` (smt2) |
 | Other thread's rename rate during repairs              | 117.1% of its rate outside them (target 90%) | `make top-repair`              |
-| Repair latency when both threads resolve in one cycle  | thread 0 in 2 cycles in all 89 timed pairs, thread 1 in 3 in all 93 (target 2, missed for thread 1; specified 3) | `make top-repair-pairs` |
+| Repair latency when both threads resolve in one cycle  | thread 0 in 2 cycles and thread 1 in 3 in all 88 and 89 checked pairs of top-repair-pairs (target 2, missed for thread 1; specified 3); top-corner-simultaneous-walk misses 2 of 452 first and 2 of 457 second threads, all stalls on the ROB cap | `make top-repair-pairs`, `make top-corner-simultaneous-walk` |
 | Walk rate with the checkpoints exhausted               | 5.82 ROB entries and 5.76 uops a cycle over 22 walks, each in 2 + ceil(n/6) cycles (specified 6) | `make top-recovery-walk` |
 | Thread 1's issue rate with thread 0 demoted, and without the throttle | 2.73 and 2.67 uops a cycle | `make top-replay-throttle`      |
 | Line and branch coverage of the shipped RTL, both builds' instrumented test runs | 100.0% of lines and 98.7% of branches, every unit and the package at 95.4% or more, every cover point reached (target 90%) | `make coverage` |
 | Time of `.ci/run` on a clean clone with an empty home, 8 cores | 1,576 s in a rehearsal on the present sources, 215 passed, none failed (aim 1,800 s) | `.ci/run` |
 | Replay models, pipeline and messages                   | 617,522 and 1,830,839 states, no error   | `make model`                       |
-| Whole engine, synthesis before layout at 2.5 ns        | smt2 -263 ps (missed), layout estimate +12 ps; lite -251 ps (missed), +7 ps | `make synth NPROC=2`, `make synth VARIANT=lite` |
+| Whole engine, synthesis before layout at 2.5 ns, resets timed | smt2 -170.2 ps (missed), layout estimate +39 ps, 1,341,841 cells; lite -143.8 ps (missed), +1 ps, 877,537 cells | `make synth NPROC=2`, `make synth VARIANT=lite NPROC=2` |
 | Synthesis of the units at 2.5 ns                       | `syn/timing.rst`                         | `make synth SYNTH_TOP=<unit>`      |
-| Synthesized netlist of the whole engine, full size     | top-qsort-sha passed on the netlist of the present sources, 189,862 commits against Spike in 54,084 cycles; every control output known from the first cycle after a one-edge reset from X | `make gate-test`, `make gate-reset` |
+| Synthesized netlist of the whole engine, full size     | top-qsort-sha passed on the netlist of the present sources, 189,862 commits against Spike in 54,019 cycles; every control output known from the first cycle after a one-edge reset from X | `make gate-test`, `make gate-reset` |
 | Layout of the units at both corners, 2.5 ns            | 11 of 11 units pass on their present sources, routed with no fault and proved equal to their RTL, every unit timed with each corner's own port clock latency (dsc_pm, dsc_free, dsc_tc, dsc_tsel, dsc_tfill, dsc_replay, dsc_rat and dsc_ckpt at full size, dsc_rob, dsc_disp and dsc_sched at the reduced size of the proofs) | `make pnr`, `make pnr-<unit>`, `make pnr-signoff` |
-| Full-size layout of the reduced units                  | dsc_rob routed and timed with its entry array kept apart, but its proof in two parts undecided; dsc_disp routed at 291,361 cells with no fault on the present sources, -6.2 ps of setup at WC, proof undecided at the memory budget (-575.9 ps before the ready table read moved to R3); dsc_sched split at its banks, routed and proved with four bank macros but -997.2 ps at WC through one bank's select and another's wakeup, the bank alone -94.7 ps; as kept modules stopped at the 7 GB limit in the timing repair after global routing, -1,092 ps on the flow's timer | `make pnr-<unit> DSC_SMALL_UNITS=...`, `make pnr-dsc_sched_bank`, `make synth SYNTH_TOP=<unit>` |
+| Full-size layout of the reduced units                  | dsc_rob routed and timed with its entry array kept apart, but its proof in two parts undecided; dsc_disp routed at 291,361 cells with no fault on the sources of commit 9937f17, -6.2 ps of setup at WC, proof undecided at the memory budget (-575.9 ps before the ready table read moved to R3); dsc_sched split at its banks, routed and proved with four bank macros but -997.2 ps at WC through one bank's select and another's wakeup, the bank alone -94.7 ps; as kept modules stopped at the 7 GB limit in the timing repair after global routing, -1,092 ps on the flow's timer | `make pnr-<unit> DSC_SMALL_UNITS=...`, `make pnr-dsc_sched_bank`, `make synth SYNTH_TOP=<unit>` |
 
 Release 1.0 holds every feature of the requirements, and its known issues hold
 no data corruption, no hang and no missing feature. It is released with the
 misses that `dv/known_issues.txt` lists with their figures after two attempts
-at each: synthesis of the whole engine before layout misses 2.5 ns by 263 ps
-(smt2) and 251 ps (lite) while the layout estimate meets it, dsc_backend and
-dsc_tsel miss alone, three units are laid out only at reduced sizes, and the
-rename rate of a 5-uop loop, the map reads of a divide-chain program, the walk
-rate and the repair latency of some repairs miss their targets.
+at each: synthesis of the whole engine before layout misses 2.5 ns by 170 ps
+(smt2) and 144 ps (lite) while the layout estimate meets it, dsc_backend,
+dsc_rename and dsc_tsel miss alone, three units are laid out only at reduced
+sizes, and the rename rate of a 5-uop loop, the map reads of a divide-chain
+program, the walk rate and the repair latency of some repairs miss their
+targets.
 
 Timing at 2.5 ns is not yet closed before layout. The engine is laid out unit
 by unit, dsc_rob, dsc_disp and dsc_sched at the reduced sizes of the proofs,
