@@ -137,9 +137,8 @@ Release 1.0 holds every feature of the requirements, and its known issues hold
 no data corruption, no hang and no missing feature. It is released with the
 misses that `dv/known_issues.txt` lists with their figures after two attempts
 at each: synthesis of the whole engine before layout misses 2.5 ns by 170 ps
-(smt2) and 144 ps (lite) while the layout estimate meets it, dsc_backend,
-dsc_rename and dsc_tsel miss alone, three units are laid out only at reduced
-sizes, and the rename rate of a 5-uop loop, the map reads of a divide-chain
+(smt2) and 144 ps (lite) while the layout estimate meets it, dsc_backend
+misses alone, three units are laid out only at reduced sizes, and the rename rate of a 5-uop loop, the map reads of a divide-chain
 program, the walk rate and the repair latency of some repairs miss their
 targets.
 
