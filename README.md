@@ -129,7 +129,7 @@ The following results were measured, each by the make target named.
 | Whole engine, synthesis before layout at 2.5 ns        | smt2 -263 ps (missed), layout estimate +12 ps; lite -251 ps (missed), +7 ps | `make synth NPROC=2`, `make synth VARIANT=lite` |
 | Synthesis of the units at 2.5 ns                       | `syn/timing.rst`                         | `make synth SYNTH_TOP=<unit>`      |
 | Synthesized netlist of the whole engine, full size     | top-qsort-sha passed on the netlist of the present sources, 189,862 commits against Spike in 54,084 cycles; every control output known from the first cycle after a one-edge reset from X | `make gate-test`, `make gate-reset` |
-| Layout of the units at both corners, 2.5 ns            | 10 of 11 units pass on the present sources, routed with no fault, timed with each corner's own port clock latency and proved equal to their RTL (dsc_pm, dsc_free, dsc_tc, dsc_tsel, dsc_replay, dsc_rat and dsc_ckpt at full size, dsc_rob, dsc_disp and dsc_sched at the reduced size of the proofs); dsc_tfill was not laid out again, and its last layout, which passed, is on commit 9937f17, before the reset, late wakeup and repair changes | `make pnr`, `make pnr-<unit>`, `make pnr-signoff` |
+| Layout of the units at both corners, 2.5 ns            | 11 of 11 units pass on the present sources, with the timed resets, the ROB's late wakeup hold and the repair's tag count after the restore, routed with no fault, timed with each corner's own port clock latency and proved equal to their RTL (dsc_pm, dsc_free, dsc_tc, dsc_tsel, dsc_tfill, dsc_replay, dsc_rat and dsc_ckpt at full size, dsc_rob, dsc_disp and dsc_sched at the reduced size of the proofs) | `make pnr`, `make pnr-<unit>`, `make pnr-signoff` |
 | Full-size layout of the reduced units                  | dsc_rob routed and timed with its entry array kept apart, but its proof in two parts undecided; dsc_disp routed at 291,361 cells with no fault on the present sources, -6.2 ps of setup at WC, proof undecided at the memory budget (-575.9 ps before the ready table read moved to R3); dsc_sched split at its banks, routed and proved with four bank macros but -997.2 ps at WC through one bank's select and another's wakeup, the bank alone -94.7 ps; as kept modules stopped at the 7 GB limit in the timing repair after global routing, -1,092 ps on the flow's timer | `make pnr-<unit> DSC_SMALL_UNITS=...`, `make pnr-dsc_sched_bank`, `make synth SYNTH_TOP=<unit>` |
 
 Release 1.0 holds every feature of the requirements, and its known issues hold
