@@ -119,7 +119,7 @@ The following results were measured, each by the make target named.
 | Trace-cache hit fraction in the rate windows           | 1.000                                    | `make top-rate-loop<N>`            |
 | Comparators enabled, scheduler half full (64 of 96)    | 14.5% smt2 (target under 40%)            | `make top-comparators`             |
 | Repair latency, single trace-exit repairs with a checkpoint, suites that meet it | 2 cycles (target 2) in every repair checked at the ports: 1,454 of top-repair, 2,004 of top-repair-bound, 678 of top-repair-wrong-path, 939 of top-repair-wrong-path-tags, 245 of top-repair-bank-share, 1,858 of top-repair-pairs and 807 of top-qsort-sha | `make top-<suite>` (smt2) |
-| Repair latency, single trace-exit repairs with a checkpoint, suites that miss it | missed in 13 of 1,319 (top-cancel-squash: 10 held by the wrong path on banks 0 and 1, 3 back-end stalls), 64 of 3,772 (top-recovery-walk: 5 held by the wrong path on ROB rows, 59 stalls on the ROB cap) and 173 of 12,484 (top-corner-simultaneous-walk: 12 held by the wrong path on ROB rows, 161 stalls on the ROB cap); each of these suites fails on the misses held by the wrong path | `make top-<suite>` (smt2) |
+| Repair latency, single trace-exit repairs with a checkpoint, suites that miss it | missed in 13 of 1,319 (top-cancel-squash: 10 held by the wrong path on banks 0 and 1, 3 back-end stalls), 64 of 3,772 (top-recovery-walk: 5 held by the wrong path on ROB rows, 59 stalls on the ROB cap) and 173 of 12,484 (top-corner-simultaneous-walk: 12 held by the wrong path on ROB rows, 161 stalls on the ROB cap); held by the wrong path, besides stalls, also in top-corner-first-exit (216 of 1,945, 213 on the scheduler cap), top-recovery-long-2 (16 of 5,028), top-branchy (8 of 4,219), top-walk-older-mispredict (6 of 4,191), top-replay-random-4, top-replay-random-6 and top-replay-branch (2 each), top-recovery-random-3, top-recovery-random-5 and top-lsq-customer (1 each); each of these suites fails on the misses held by the wrong path and is listed in `dv/known_issues.txt` | `make top-<suite>` (smt2) |
 | Other thread's rename rate during repairs              | 117.1% of its rate outside them (target 90%) | `make top-repair`              |
 | Repair latency when both threads resolve in one cycle  | thread 0 in 2 cycles and thread 1 in 3 in all 88 and 89 checked pairs of top-repair-pairs (target 2, missed for thread 1; specified 3); top-corner-simultaneous-walk misses 2 of 452 first and 2 of 457 second threads, all stalls on the ROB cap | `make top-repair-pairs`, `make top-corner-simultaneous-walk` |
 | Walk rate with the checkpoints exhausted               | 5.82 ROB entries and 5.76 uops a cycle over 22 walks, each in 2 + ceil(n/6) cycles (specified 6) | `make top-recovery-walk` |
