@@ -551,10 +551,11 @@ Each bank keeps ``BankShare`` = 6 entries per thread that the other thread
 cannot take, so a thread holds at most 18 entries of a bank. The room of bank b
 for thread t is ``bank_free[b][t] = BankEntries - own - max(other, BankShare)``,
 where own counts the entries that thread t holds in the bank and other those of
-the other thread, its in-flight uops in R1 to D included. Dispatch shows the
-room of each thread from the entries held, and thread select adds the other
-thread's in-flight uops to other, so that they fill the part of its share that
-it does not hold before they reduce thread t's room. The room is never taken
+the other thread, its in-flight uops from R1 to the cycle after D included.
+Dispatch shows the room of each thread from the entries held, and thread select
+adds the other thread's in-flight uops to other, so that they fill the part of
+its share that it does not hold before they reduce thread t's room.
+The room is never taken
 below the part of thread t's own share that it does not hold (BankShare - own),
 because the other thread cannot take that part. Dispatch therefore never stalls
 on a resource, and one thread without resources never blocks the other. A cap
@@ -754,8 +755,8 @@ section 3.9, requires. A
 wrong-path bundle renamed in R1 in cycle 0 pops tags and can take a checkpoint.
 The repair returns those tags by restoring the heads and frees that checkpoint
 as a younger one. A returned tag is allocated again in R1 in cycle 2 at the
-earliest and marked busy in R3, after which no broadcast of a squashed uop can
-mark it ready.
+earliest and marked busy in D in cycle 4, after which no broadcast of a
+squashed uop can mark it ready.
 
 A mispredict of an older branch of the thread accepted in cycle 1 starts a new
 recovery, whose cycle 1 is cycle 2. An earlier, unresolved exit of the same
@@ -939,10 +940,11 @@ ahead of R3, so the split only selects among terms formed from registers. The
 steering relies on the following rule of thread select, so that every bundle
 fits and dispatch never stalls. A bundle selected in cycle T
 reaches R3 in cycle T+2, and thread select checks it against each bank's
-occupancy of cycle T with every bundle of either thread in R1 to D counted in
-flight (section 5.2). Thread select may count an entry as free in cycle T only
-when the entry has left the bank's registered occupancy by cycle T+1, as the
-entries squashed by a bank in cycle T or earlier have. A repairing thread's
+occupancy of cycle T with every bundle of either thread from R1 to the cycle
+after D counted in flight (section 5.2). Thread select may count an entry as
+free in cycle T only when the entry has left the bank's registered occupancy
+by cycle T+1, as the entries squashed by a bank in cycle T or earlier have.
+A repairing thread's
 bundle selected in repair cycle 1 may therefore be checked against the entries
 that survive the squash of that cycle. The registered occupancy of cycle T+1
 then exceeds that of cycle T by at most the writes of bundles counted in
@@ -963,7 +965,7 @@ LD0, LD1, ST, FP0, FP1.
 
 Dispatch takes ROB rows from the pool's registered count. The rows that the
 squash of repair cycle 1 frees are in that count from cycle 3, before a bundle
-selected in repair cycle 1 or 2 reaches D in cycle 5 or 6, so such a bundle
+selected in repair cycle 1 or 2 reaches D in cycle 4 or 5, so such a bundle
 may be checked against the rows that survive the squash.
 
 7.3 Wakeup, Select and Result Reservation
