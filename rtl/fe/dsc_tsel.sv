@@ -43,9 +43,9 @@ module dsc_tsel
   logic [NumThreads-1:0][1:0] lines_free;
   logic                       dec_take;
 
-  // Every bundle of a redirected thread from R1 to D is younger than the
-  // branch, so the redirect drops them from the counts a cycle before the
-  // partial flush squashes them, and the first correct-path bundle fits in
+  // Every bundle of a redirected thread from R1 to the cycle after D is younger
+  // than the branch, so the redirect drops them from the counts a cycle before
+  // the partial flush squashes them, and the first correct-path bundle fits in
   // repair cycle 1
   for (genvar t = 0; t < NumThreads; t++) begin : g_port
     assign redirect[t] = resolve_if.early_valid[t] && resolve_if.early_res[t].mispredict;

@@ -20,7 +20,7 @@ module dsc_tsel_reserve
     // Threads whose open tail row dispatch closes this cycle
     input logic [NumThreads-1:0] tail_drop,
 
-    // Threads whose bundles in R1 to R3 are squashed this cycle
+    // Threads whose bundles in R1 to D are squashed this cycle
     input logic [NumThreads-1:0] squash,
 
     // Mispredicts of this cycle that name a checkpoint
@@ -42,7 +42,8 @@ module dsc_tsel_reserve
     output logic [NumThreads-1:0][            7:0] occupancy
 );
 
-  // Bundles in R1, R2, R3 and D are not yet counted by the resource owners
+  // The bundles in R1, in R2 and R3 (one cycle), in D and in the cycle after D
+  // are not yet counted by the resource owners
   localparam int InFlightStages = 4;
 
   // A tail row with one free slot is held until its last column commits, and a
@@ -160,8 +161,8 @@ module dsc_tsel_reserve
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // Stage records of R2 to D. The bundle in R1 is known by its thread alone,
-  // one bit per thread.
+  // Stage records of R2 and R3, D and the cycle after D. The bundle in R1 is
+  // known by its thread alone, one bit per thread.
   logic         [    NumThreads-1:0] front_for;
   logic         [InFlightStages-1:1] stage_valid;
   flight_t                           stage          [1:InFlightStages-1];
@@ -208,14 +209,15 @@ module dsc_tsel_reserve
     end
   end
 
-  // Sums per thread over R1 to D are kept in registers, and so are the bank
-  // sums of both threads, so that the room check starts at registers. The
-  // next sums are formed for every lane count of each candidate from its lane
-  // needs, and the select and the candidate's last lane pick one of them, as
-  // they pick the queue's next state. Tags are popped in R1, so only the bundle
-  // in R1 counts for them. A squash empties the sums of its thread before the
-  // bundle picked in the same cycle enters, because every bundle that stays
-  // counted is squashed with it or leaves D.
+  // Sums per thread over R1 to the cycle after D are kept in registers, and so
+  // are the bank sums of both threads, so that the room check starts at
+  // registers. The next sums are formed for every lane count of each candidate
+  // from its lane needs, and the select and the candidate's last lane pick one
+  // of them, as they pick the queue's next state. Tags are popped in R1, so
+  // only the bundle in R1 counts for them. A squash empties the sums of its
+  // thread before the bundle picked in the same cycle enters, because every
+  // bundle that stays counted is squashed with it or is past D and leaves the
+  // count.
   tally_t  [NumThreads-1:0] fly;
   shared_t                  both_fly;
   tally_t  [NumThreads-1:0] held_next;
@@ -623,7 +625,7 @@ module dsc_tsel_reserve
     logic    [   NumBanks-1:0]            bank_overdrawn;
     // verilator lint_on UNUSEDSIGNAL
 
-    // In flight from R1 to D
+    // In flight from R1 to the cycle after D
     assign own = fly[t];
     assign both = both_fly;
     assign own_int = front_for[t] ? amount_t'(entered[t].int_dsts) : '0;

@@ -99,7 +99,8 @@ module tb_dsc_tsel;
     int uops, int_dsts, fp_dsts, muldiv, control, alu, memory, fpu, loads, stores;
   } need_t;
 
-  // A squashed bundle stays in the pipe, dead, until it would leave D
+  // The pipe's slots hold R1, R2 and R3 (one cycle), D and the cycle after D.
+  // A squashed bundle stays in the pipe, dead, until it would have left it.
   typedef struct {
     bit    valid;
     bit    dead;
@@ -320,9 +321,9 @@ module tb_dsc_tsel;
     return bank_fits_held(m_bank_left[t][b], m_other_held[t][b], own, other, share_apart);
   endfunction
 
-  // The whole bundle must be covered, counting the live bundles in R1 to D
-  // and, for tags, the bundle in R1. With with_dead set the squashed bundles
-  // count as well, which only the repair case reads.
+  // The whole bundle must be covered, counting the live bundles in R1 to the
+  // cycle after D and, for tags, the bundle in R1. With with_dead set the
+  // squashed bundles count as well, which only the repair case reads.
   function automatic bit fits(int t, need_t n, bit with_dead = 0, bit share_apart = 0,
                              bit every_bank = 0);
     int o = 1 - t;
@@ -662,7 +663,7 @@ module tb_dsc_tsel;
         end
       end
 
-      // Step: a flush or the rename hold squashes the thread's bundles in R1 to R3
+      // Step: a flush or the rename hold squashes the thread's bundles in R1 to D
       for (int s = 0; s < 3; s++) begin
         if (m_flight[s].valid && (flush_if.valid[m_flight[s].thread] || rename_hold[m_flight[s].thread]))
           m_flight[s].dead = 1;

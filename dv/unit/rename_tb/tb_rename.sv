@@ -100,8 +100,8 @@ module tb_rename;
   int ages[NumThreads][$];
   int next_uid = 0;
 
-  // The renamed bundle is on the rename interface while it is in R3, two
-  // cycles after R1, and dispatch takes it into D in the cycle after
+  // The renamed bundle is on the rename interface two cycles after R1, in the
+  // cycle in which dispatch writes it in D
   int latency = 2;
   int cycle = 0;
 
