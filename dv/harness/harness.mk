@@ -81,8 +81,12 @@ harness-progs: $(HARNESS_ELFS)
 # Spike
 # ---------------------------------------------------------------------------
 
+# The wheels of spike stop at CPython 3.12, which a machine may have beside a
+# newer python3
+SPIKE_PYTHON    ?= $(shell command -v python3.12 || command -v python3.11 || command -v python3)
+
 $(SPIKE):
-	python3 -m venv $(HARNESS_VENV)
+	$(SPIKE_PYTHON) -m venv $(HARNESS_VENV)
 	$(HARNESS_VENV)/bin/pip install --quiet spike
 
 .PHONY: harness-spike
