@@ -81,12 +81,9 @@ harness-progs: $(HARNESS_ELFS)
 # Spike
 # ---------------------------------------------------------------------------
 
-# The wheels of spike stop at CPython 3.12, which a machine may have beside a
-# newer python3
-SPIKE_PYTHON    ?= $(shell command -v python3.12 || command -v python3.11 || command -v python3)
-
+# The venv is made with a Python that the wheels of spike serve
 $(SPIKE):
-	$(SPIKE_PYTHON) -m venv $(HARNESS_VENV)
+	SPIKE_PYTHON=$$(scripts/spike_python.sh) && $$SPIKE_PYTHON -m venv $(HARNESS_VENV)
 	$(HARNESS_VENV)/bin/pip install --quiet spike
 
 .PHONY: harness-spike
