@@ -1015,30 +1015,34 @@ and a top-level run fails at 1,000,000 cycles.
 --------------
 
 The aim is half an hour (1,800 s) for ``.ci/run`` on a clean clone with an
-empty home folder and 8 cores. A rehearsal of the present sources, with the
-wider rename proofs and the mid-walk suite of this plan, ran on the shared
-machine with the proof of one layout of other work beside it for its first
-minutes and passed in 1,576 s, with 215 passes and no failure. Its steps are
-given in the following table. The CPU time of a step counts every process that
-it waited for, and the steps in the background overlap.
+empty home folder and 8 cores. A rehearsal of the present sources, alone on
+the machine, passed in 2,044 s with 198 passes and no failure, the suites of
+``dv/known_issues.txt`` run and counted apart, and missed the aim (ci-time in
+``dv/known_issues.txt``). Its steps are given in the following table. The CPU
+time of a step counts every process that it waited for, and the steps in the
+background overlap.
 
 =========  =====================================  ========  =======  =================================
 Step       Make target                            Time (s)  CPU (s)  Note
 =========  =====================================  ========  =======  =================================
-install    -                                            12       12  Packages and the simulator's venv
-lint-smt2  ``make lint VARIANT=smt2``                   47       36  In front
-elab-smt2  ``make elab VARIANT=smt2``                    8        6
-lint-lite  ``make lint VARIANT=lite``                   76       37
-elab-lite  ``make elab VARIANT=lite``                   18        7
-test-smt2  ``make test VARIANT=smt2 COVERAGE=1``     1,562    5,769  95 passed, 1 known issue
-test-lite  ``make test VARIANT=lite COVERAGE=1``     1,280    2,992  46 passed
-formal     ``make formal``                             943    1,532  13 proofs, two at a time
-mutants    ``make mutants``                            488    1,355  29 killed, 1 waived
-coverage   ``make coverage``                             1        2  Every cover point reached
-Whole run  ``.ci/run``                               1,576
+install    -                                            15       15  Packages and the simulator's venv
+lint-smt2  ``make lint VARIANT=smt2``                   41       40  In front
+elab-smt2  ``make elab VARIANT=smt2``                    6        6
+lint-lite  ``make lint VARIANT=lite``                   60       41
+elab-lite  ``make elab VARIANT=lite``                   15        7
+test-smt2  ``make test VARIANT=smt2 COVERAGE=1``     2,027    7,296  86 passed, 14 known issues
+test-lite  ``make test VARIANT=lite COVERAGE=1``     1,785    4,124  37 passed
+formal     ``make formal``                           1,279    2,126  13 proofs, two at a time
+mutants    ``make mutants``                            566    1,509  29 killed, 1 waived
+coverage   ``make coverage``                             3        2  Every cover point reached
+Whole run  ``.ci/run``                               2,044
 =========  =====================================  ========  =======  =================================
 
-The run meets the aim by 224 s, and the smt2 tests are its longest step. Two
+The smt2 tests are its longest step. The same tests and proofs passed in
+1,515 s (test-smt2 1,503 s and 5,669 CPU seconds, formal 846 s) and 1,387 s
+in earlier rehearsals on other machines of the same kind, of sources that
+differ from these only in how the simulator's venv finds its Python; this
+run's test-smt2 took 29% more CPU time for the same work. Two
 rehearsals of the sources before the four timing changes of the Dschubba-SMT
 Timing report, the wider rename proofs and the mid-walk suite passed in
 1,276 s with 209 passes, the proofs ending after 540 s, and, with the replay
