@@ -1040,9 +1040,9 @@ Whole run  ``.ci/run``                               2,044
 
 The smt2 tests are its longest step. The same tests and proofs passed in
 1,515 s (test-smt2 1,503 s and 5,669 CPU seconds, formal 846 s) and 1,387 s
-in earlier rehearsals on other machines of the same kind, of sources that
-differ from these only in how the simulator's venv finds its Python; this
-run's test-smt2 took 29% more CPU time for the same work. Two
+in earlier rehearsals, of sources that differ from these only in how the
+simulator's venv finds its Python; this run's test-smt2 took 29% more CPU
+time for the same work. Two
 rehearsals of the sources before the four timing changes of the Dschubba-SMT
 Timing report, the wider rename proofs and the mid-walk suite passed in
 1,276 s with 209 passes, the proofs ending after 540 s, and, with the replay

@@ -125,7 +125,7 @@ The following results were measured, each by the make target named.
 | Walk rate with the checkpoints exhausted               | 5.82 ROB entries and 5.76 uops a cycle over 22 walks, each in 2 + ceil(n/6) cycles (specified 6) | `make top-recovery-walk` |
 | Thread 1's issue rate with thread 0 demoted, and without the throttle | 2.73 and 2.67 uops a cycle | `make top-replay-throttle`      |
 | Line and branch coverage of the shipped RTL, both builds' instrumented test runs | 100.0% of lines and 98.7% of branches, every unit and the package at 95.4% or more, every cover point reached (target 90%) | `make coverage` |
-| Time of `.ci/run` on a clean clone with an empty home, 8 cores | 2,044 s in a rehearsal on the present sources (aim 1,800 s, missed; 1,515 s and 1,387 s in earlier rehearsals of the same tests on other machines), 198 passed, none failed, the suites of `dv/known_issues.txt` run and counted apart | `.ci/run` |
+| Time of `.ci/run` on a clean clone with an empty home, 8 cores | 2,044 s in a rehearsal on the present sources (aim 1,800 s, missed; 1,515 s and 1,387 s in earlier rehearsals of the same tests), 198 passed, none failed, the suites of `dv/known_issues.txt` run and counted apart | `.ci/run` |
 | Replay models, pipeline and messages                   | 617,522 and 1,830,839 states, no error   | `make model`                       |
 | Whole engine, synthesis before layout at 2.5 ns, resets timed | smt2 -170.2 ps (missed), layout estimate +39 ps, 1,341,841 cells; lite -143.8 ps (missed), +1 ps, 877,537 cells | `make synth NPROC=2`, `make synth VARIANT=lite NPROC=2` |
 | Synthesis of the units at 2.5 ns                       | `syn/timing.rst`                         | `make synth SYNTH_TOP=<unit>`      |
