@@ -22,6 +22,11 @@ read_rtl {*}$options {*}$::env(SYNTH_FILES)
 link_design $top
 
 read_sdc -read_dir [file dirname $sdc] $sdc
+
+# Optimization aims at 92% of the period, leaving the rest for the wires,
+# buffers and clock tree of layout. The reports below still time every path
+# at the full period with its uncertainty.
+set_layout_estimate -figures {aim 0.92}
 set_thread_count $::env(SYNTH_THREADS)
 
 synthesize -effort medium
@@ -70,3 +75,6 @@ foreach {pattern} {*ld_resp* *outcome_cancel* *outcome_miss*} {
     report_checks -path_count 10 -from $starts -digits 1
   }
 }
+
+# Every endpoint that misses, one line each
+report_checks -group_count 5000 -slack_max 0 -format end -digits 1

@@ -38,7 +38,16 @@ SYNTH_TOP ?= dsc_top
 SYNTH_DIR := $(BUILD)/synth/$(VARIANT)/$(SYNTH_TOP)
 SYNTH_DEFINES := DSC_ASAP7 $(if $(filter lite,$(VARIANT)),DSC_LITE)
 
+# The whole engine is synthesized in both builds, unless the command line
+# names one. A unit alone is synthesized in the build given.
+SYNTH_VARIANTS := $(if $(and $(filter dsc_top,$(SYNTH_TOP)),$(filter-out command line,$(origin VARIANT))),$(VARIANTS),$(VARIANT))
+
 synth: FORCE
+	@status=0; for variant in $(SYNTH_VARIANTS); do \
+	  $(MAKE) --no-print-directory synth-build VARIANT=$$variant || status=1; \
+	done; exit $$status
+
+synth-build: FORCE
 	@test -n "$(FLOW_HOME)" -a -d "$(ASAP7_DIR)" || { echo "FLOW_HOME must name the flow with the asap7 platform"; exit 1; }
 	@test -n "$(filter $(SYNTH_TOP),$(MODULES))" || { echo "FAIL  synth: $(SYNTH_TOP) is not in $(FLIST)"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)
@@ -60,8 +69,14 @@ synth: FORCE
 # The engine is laid out unit by unit, the units that met the clock in
 # synthesis first. The stock flow runs with laypnr in place of OpenROAD and
 # takes gatesyn's netlist of the same unit, made from the flow's own variables.
-PNR_UNITS ?= dsc_pm dsc_free dsc_rob dsc_ckpt dsc_tc \
+# Of the lite build's units only the power monitor differs from the smt2
+# build's, so the lite build lays out that unit alone. Plain make pnr takes
+# both builds, and a build or unit list on the command line only that.
+PNR_UNITS.smt2 := dsc_pm dsc_free dsc_rob dsc_ckpt dsc_tc \
   dsc_replay dsc_disp dsc_sched dsc_rat dsc_tsel dsc_tfill
+PNR_UNITS.lite := dsc_pm
+PNR_UNITS ?= $(PNR_UNITS.$(VARIANT))
+PNR_VARIANTS := $(if $(filter command,$(origin VARIANT) $(origin PNR_UNITS)),$(VARIANT),$(VARIANTS))
 PNR_CORES ?= 3
 
 # Units that another unit at full size places as macros. Each leaves an
@@ -91,6 +106,11 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 # Each unit leaves its row in row.txt, whatever step it stops at
 pnr: FORCE
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || { echo "FAIL  pnr: FLOW_HOME must name the layout flow"; exit 1; }
+	@status=0; for variant in $(PNR_VARIANTS); do \
+	  $(MAKE) --no-print-directory pnr-build VARIANT=$$variant || status=1; \
+	done; exit $$status
+
+pnr-build: FORCE
 	@for unit in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr-$$unit || true; \
 	done
