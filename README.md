@@ -127,8 +127,8 @@ The following results were measured, each by the make target named.
 | Line and branch coverage of the shipped RTL, both builds' instrumented test runs | 100.0% of lines and 98.7% of branches, every unit and the package at 95.4% or more, every cover point reached (target 90%) | `make coverage` |
 | Time of `.ci/run` on a clean clone with an empty home, 8 cores | 2,044 s in a rehearsal on the present sources (aim 1,800 s, missed; 1,515 s and 1,387 s in earlier rehearsals of the same tests), 198 passed, none failed, the suites of `dv/known_issues.txt` run and counted apart | `.ci/run` |
 | Replay models, pipeline and messages                   | 617,522 and 1,830,839 states, no error   | `make model`                       |
-| Whole engine, synthesis before layout at 2.5 ns, resets timed | smt2 -170.2 ps (missed), layout estimate +39 ps, 1,341,841 cells; lite -143.8 ps (missed), +1 ps, 877,537 cells | `make synth NPROC=2`, `make synth VARIANT=lite NPROC=2` |
-| Synthesis of the units at 2.5 ns                       | `syn/timing.rst`                         | `make synth SYNTH_TOP=<unit>`      |
+| Whole engine, synthesis before layout at 2.5 ns, resets timed | smt2 +82.8 ps, layout estimate +236 ps, 1,490,172 cells; lite +106.6 ps, +255 ps, 961,168 cells (target 0 ps or more, met) | `make synth` |
+| Synthesis of the units at 2.5 ns, resets timed        | every unit meets it, dsc_backend by the least (+79.8 ps); figures in `syn/timing.rst`, section 2 | `make synth SYNTH_TOP=<unit> NPROC=2` |
 | Synthesized netlist of the whole engine, full size     | top-qsort-sha passed on the netlist of the present sources, 189,862 commits against Spike in 54,019 cycles; every control output known from the first cycle after a one-edge reset from X | `make gate-test`, `make gate-reset` |
 | Layout of the units at both corners, 2.5 ns            | 11 of 11 units pass on the present sources, with the timed resets, the ROB's late wakeup hold and the repair's tag count after the restore, routed with no fault, timed with each corner's own port clock latency and proved equal to their RTL (dsc_pm, dsc_free, dsc_tc, dsc_tsel, dsc_tfill, dsc_replay, dsc_rat and dsc_ckpt at full size, dsc_rob, dsc_disp and dsc_sched at the reduced size of the proofs) | `make pnr`, `make pnr-<unit>`, `make pnr-signoff` |
 | Full-size layout of the reduced units                  | dsc_rob routed and timed with its entry array kept apart, but its proof in two parts undecided; dsc_disp routed at 291,361 cells with no fault on the sources of commit 9937f17, -6.2 ps of setup at WC, proof undecided at the memory budget (-575.9 ps before the ready table read moved to R3); dsc_sched split at its banks, routed and proved with four bank macros but -997.2 ps at WC through one bank's select and another's wakeup, the bank alone -94.7 ps; as kept modules stopped at the 7 GB limit in the timing repair after global routing, -1,092 ps on the flow's timer | `make pnr-<unit> DSC_SMALL_UNITS=...`, `make pnr-dsc_sched_bank`, `make synth SYNTH_TOP=<unit>` |
@@ -136,16 +136,16 @@ The following results were measured, each by the make target named.
 Release 1.0 holds every feature of the requirements, and its known issues hold
 no data corruption, no hang and no missing feature. It is released with the
 misses that `dv/known_issues.txt` lists with their figures after two attempts
-at each: synthesis of the whole engine before layout misses 2.5 ns by 170 ps
-(smt2) and 144 ps (lite) while the layout estimate meets it, dsc_backend
-misses alone, three units are laid out only at reduced sizes, and the rename rate of a 5-uop loop, the map reads of a divide-chain
-program, the walk rate and the repair latency of some repairs miss their
-targets.
+at each: three units are laid out only at reduced sizes, and the rename rate
+of a 5-uop loop, the map reads of a divide-chain program, the walk rate and the
+repair latency of some repairs miss their targets.
 
-Timing at 2.5 ns is not yet closed before layout. The engine is laid out unit
+The whole engine meets 2.5 ns in synthesis before layout in both builds, and so
+does every unit alone (`syn/timing.rst`, section 2). The engine is laid out unit
 by unit, dsc_rob, dsc_disp and dsc_sched at the reduced sizes of the proofs,
-because none of them passes at full size on the shared machine. The proof of
-dsc_rob was not decided. dsc_disp is routed at full size but misses setup by
+because none of them passes at full size on the shared machine. Of the lite
+build only the power monitor differs from the smt2 build's units, so `make
+pnr` lays out that unit alone for it. The proof of dsc_rob was not decided. dsc_disp is routed at full size but misses setup by
 6.2 ps, and its proof was not decided. dsc_sched,
 split at its banks, misses setup by about 1 ns on the loop from one bank's
 select through a wake bus into another bank's operands (see `syn/timing.rst`,
