@@ -1723,8 +1723,8 @@ cell models and a model of the RAM macro, and runs the top-level suite
 Every committed register write is checked against Spike, and the target fails
 on any mismatch. The netlist carries no bound checker, so no assertion is
 checked and a suite that expects a checker event cannot be chosen.
-top-qsort-sha passed on the full netlist in 56,953 cycles, and
-top-trap-fencei passed as well.
+top-qsort-sha passes on the netlist of the present sources in 54,084 cycles,
+and top-trap-fencei passed on the netlist of earlier sources.
 
 ``make gate-reset`` starts the netlist from X in the simulator, with the cell
 models less their timing. ``dv/gate/tb_gate_reset.sv`` ties every other input
@@ -1732,7 +1732,8 @@ low, holds both resets for one clock edge (``GATE_RESET_CYCLES``), releases
 them and fails if a control output is unknown in any of the 64 cycles that
 follow. The control outputs are the valids, readies and enables, the flushes,
 the poison masks, pready and pslverr. Payloads are counted but not checked.
-The check passed with 1 and with 5 reset cycles. Released before the first
+The check passes with one reset cycle on the netlists of both builds, and
+passed with 5 on a netlist of earlier sources. Released before the first
 edge (``GATE_RESET_CYCLES=0``), it failed, which shows that an unknown output
 is caught.
 

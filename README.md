@@ -129,7 +129,7 @@ The following results were measured, each by the make target named.
 | Replay models, pipeline and messages                   | 617,522 and 1,830,839 states, no error   | `make model`                       |
 | Whole engine, synthesis before layout at 2.5 ns, resets timed | smt2 +82.8 ps, layout estimate +236 ps, 1,490,172 cells; lite +106.6 ps, +255 ps, 961,168 cells (target 0 ps or more, met) | `make synth` |
 | Synthesis of the units at 2.5 ns, resets timed        | every unit meets it, dsc_backend by the least (+79.8 ps); figures in `syn/timing.rst`, section 2 | `make synth SYNTH_TOP=<unit> NPROC=2` |
-| Synthesized netlist of the whole engine, full size     | top-qsort-sha passed on the netlist of the present sources, 189,862 commits against Spike in 54,019 cycles; every control output known from the first cycle after a one-edge reset from X | `make gate-test`, `make gate-reset` |
+| Synthesized netlist of the whole engine, full size     | top-qsort-sha passed on the netlist of the present sources, 189,862 commits against Spike in 54,084 cycles; every control output known from the first cycle after a one-edge reset from X, in both builds | `make gate-test`, `make gate-reset` |
 | Layout of the units at both corners, 2.5 ns            | 11 of 11 units pass on the present sources, with the timed resets, the ROB's late wakeup hold and the repair's tag count after the restore, routed with no fault, timed with each corner's own port clock latency and proved equal to their RTL (dsc_pm, dsc_free, dsc_tc, dsc_tsel, dsc_tfill, dsc_replay, dsc_rat and dsc_ckpt at full size, dsc_rob, dsc_disp and dsc_sched at the reduced size of the proofs) | `make pnr`, `make pnr-<unit>`, `make pnr-signoff` |
 | Full-size layout of the reduced units                  | dsc_rob routed and timed with its entry array kept apart, but its proof in two parts undecided; dsc_disp routed at 291,361 cells with no fault on the sources of commit 9937f17, -6.2 ps of setup at WC, proof undecided at the memory budget (-575.9 ps before the ready table read moved to R3); dsc_sched split at its banks, routed and proved with four bank macros but -997.2 ps at WC through one bank's select and another's wakeup, the bank alone -94.7 ps; as kept modules stopped at the 7 GB limit in the timing repair after global routing, -1,092 ps on the flow's timer | `make pnr-<unit> DSC_SMALL_UNITS=...`, `make pnr-dsc_sched_bank`, `make synth SYNTH_TOP=<unit>` |
 
