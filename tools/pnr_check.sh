@@ -14,6 +14,11 @@ header() {
   printf "$columns" unit cells "WC setup" "WC hold" "BC setup" "BC hold" drc ant open eqcheck verdict
 }
 
+# passed ROW: a row file of one line whose verdict is PASS
+passed() {
+  [[ -f $1 && $(wc -l < "$1") -eq 1 ]] && grep -q " PASS$" "$1"
+}
+
 # figure NAME: one value of figures.txt, or "missing"
 figure() {
   awk -v name="$1" '$1 == name { print $2; found = 1 } END { if (!found) print "missing" }' "$folder/figures.txt"
@@ -68,8 +73,10 @@ PY
     # Setup and hold at both corners, by the open timer on the flow's extraction
     source "$variables"
     FINAL_NETLIST=$results/6_final.v FINAL_SDC=$results/6_final.sdc FINAL_SPEF=$results/6_final.spef \
-      sta -no_init -exit "$(dirname "$0")/../syn/corner_timing.tcl" > "$folder/timing.log" 2>&1
-    awk '$1 == "corner" { print $2 "_" $3, $4 }' "$folder/timing.log" >> "$folder/figures.txt"
+      sta -no_init -exit "$(dirname "$0")/../syn/corner_timing.tcl" > "$folder/timing.log" 2>&1 \
+      || echo "timer failed, exit $? ($folder/timing.log)"
+    awk '$1 == "corner" { print $2 "_" $3, $4 } $1 == "check" { print $2, $3 }' \
+      "$folder/timing.log" >> "$folder/figures.txt"
 
     # Opens in the routed wiring
     script=$folder/check_wiring.tcl
@@ -80,7 +87,8 @@ PY
       echo "read_def $results/6_final.def"
       echo 'puts "wiring faults [check_wiring]"'
     } > "$script"
-    laypnr -exit "$script" > "$folder/check_wiring.log" 2>&1
+    laypnr -exit "$script" > "$folder/check_wiring.log" 2>&1 \
+      || echo "wiring check failed, exit $? ($folder/check_wiring.log)"
     awk '/^wiring faults/ { print "open", $3 }' "$folder/check_wiring.log" >> "$folder/figures.txt"
     ;;
 
@@ -94,12 +102,13 @@ PY
     equivalence=$(cat "$folder/eq/result" 2> /dev/null || echo missing)
     faults=()
 
+    # A slack that rounds to -0.0 is still negative
     for name in WC_setup WC_hold BC_setup BC_hold flow_setup flow_hold; do
       value=$(figure $name)
-      [[ $value =~ ^-?[0-9.]+$ ]] || { faults+=("$name $value"); continue; }
-      awk -v v="$value" 'BEGIN { exit !(v < 0) }' && faults+=("$name")
+      [[ $value =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || { faults+=("$name $value"); continue; }
+      [[ $value == -* ]] && faults+=("$name")
     done
-    for name in drc antenna open; do
+    for name in drc antenna open undelayed constraint_warnings unannotated; do
       value=$(figure $name)
       [[ $value == 0 ]] || faults+=("$name $value")
     done
@@ -109,7 +118,10 @@ PY
     # Blocks placed as macros, each with a row of its own
     blocks=$(sed -n 's/^export SYNTH_BLACKBOXES="\(.*\)"$/\1/p' "$folder"/objects/asap7/*/base/vars.sh 2> /dev/null)
     for block in $blocks; do
-      grep -q " PASS$" "$folder/../$block/row.txt" 2> /dev/null || faults+=("block $block")
+      passed "$folder/../$block/row.txt" || { faults+=("block $block"); continue; }
+      sources=$(sed -n 's/^export VERILOG_FILES="\(.*\)"$/\1/p' "$folder/../$block"/objects/asap7/*/base/vars.sh 2> /dev/null)
+      [[ -n $sources && -z $(find $sources -newer "$folder/../$block/row.txt" 2> /dev/null) ]] \
+        || faults+=("block $block older than its sources")
     done
 
     verdict=PASS
@@ -136,8 +148,12 @@ PY
       else
         printf "$columns" "$unit" - - - - - - - - - "FAIL (no result)"
       fi
-      grep -q " PASS$" "$root/$unit/row.txt" 2> /dev/null || failed=$((failed + 1))
+      passed "$root/$unit/row.txt" || failed=$((failed + 1))
     done
+    if (($# == 0)); then
+      echo "FAIL  pnr $(basename "$root"): no unit named"
+      exit 1
+    fi
     if ((failed)); then
       echo "FAIL  pnr $(basename "$root"): $failed of $# units"
       exit 1

@@ -117,9 +117,9 @@ pnr-build: FORCE
 	@tools/pnr_check.sh table $(PNR_ROOT) $(PNR_UNITS)
 
 $(addprefix pnr-,$(PNR_LAYOUTS)): pnr-%: FORCE
-	@test -n "$(filter $*,$(MODULES))" || { echo "FAIL  pnr: $* is not in $(FLIST)"; exit 1; }
 	@rm -rf $(PNR_ROOT)/$*
 	@mkdir -p $(PNR_ROOT)/$*
+	@test -n "$(filter $*,$(MODULES))" || tools/pnr_check.sh stop $(PNR_ROOT)/$* "not in $(FLIST)"
 	@echo "$*  layout started $$(date -u +%H:%M)"
 	@$(call pnr_flow,$*) vars > $(PNR_ROOT)/$*/vars.log 2>&1 \
 	  || tools/pnr_check.sh stop $(PNR_ROOT)/$* "flow variables"
