@@ -464,6 +464,56 @@ module dsc_rat
   end
 
   // ===========================================================================
+  // Bundle ahead of dispatch
+  // ===========================================================================
+
+  // Dispatch steers a bundle to the banks in its R3 cycle, so the lanes' steering classes are
+  // decoded here and registered beside R2, with the same squash as R1 and R2
+  logic                   ahead_valid_q;
+  thread_t                ahead_thread_q;
+  steer_t                 ahead_steer_q;
+  logic [BundleWidth-1:0] ahead_lane;
+  fu_e  [BundleWidth-1:0] ahead_fu;
+
+  always_comb begin
+    for (int l = 0; l < BundleWidth; l++) begin
+      ahead_lane[l] = bundle.lane[l].valid;
+      ahead_fu[l]   = bundle.lane[l].uop.fu;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_valid_q <= 1'b0;
+    end else begin
+      ahead_valid_q <= r1_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r1_go) begin
+      ahead_thread_q <= bundle.thread;
+    end
+  end
+
+  // The counts stay one-hot in every cycle, because the banks pick their places by them
+  // whether or not a bundle is announced, so reset leaves an empty bundle's steering
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_steer_q <= steer_of('0, '{default: FuAlu});
+    end else if (r1_go) begin
+      ahead_steer_q <= steer_of(ahead_lane, ahead_fu);
+    end
+  end
+
+  // The announcement only steers the banks' places and rooms, whose registers reset
+  // clears, so it takes the flush without the reset's to keep rst_n off the steering path
+  assign rename.next_valid  = ahead_valid_q && !flush.squash[ahead_thread_q]
+      && !ckpt.hold[ahead_thread_q];
+  assign rename.next_thread = ahead_thread_q;
+  assign rename.next_steer  = ahead_steer_q;
+
+  // ===========================================================================
   // R2 checkpoint snapshots
   // ===========================================================================
 

@@ -55,60 +55,6 @@ module dsc_rename
       .avail   (avail)
   );
 
-  // ===========================================================================
-  // Bundle ahead of dispatch
-  // ===========================================================================
-
-  // Dispatch steers a bundle to the banks in its R3 cycle, so the lanes' steering classes are
-  // decoded here and registered beside R2, with the same squash as R1 and R2
-  logic                   ahead_valid_q;
-  thread_t                ahead_thread_q;
-  steer_t                 ahead_steer_q;
-  logic                   enter;
-  logic [BundleWidth-1:0] enter_lane;
-  fu_e  [BundleWidth-1:0] enter_fu;
-
-  assign enter = rst_n && bundle.valid && !flush.valid[bundle.thread]
-      && !ckpt_link.hold[bundle.thread];
-
-  always_comb begin
-    for (int l = 0; l < BundleWidth; l++) begin
-      enter_lane[l] = bundle.lane[l].valid;
-      enter_fu[l]   = bundle.lane[l].uop.fu;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ahead_valid_q <= 1'b0;
-    end else begin
-      ahead_valid_q <= enter;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (enter) begin
-      ahead_thread_q <= bundle.thread;
-    end
-  end
-
-  // The counts stay one-hot in every cycle, because the banks pick their places by them
-  // whether or not a bundle is announced, so reset leaves an empty bundle's steering
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ahead_steer_q <= steer_of('0, '{default: FuAlu});
-    end else if (enter) begin
-      ahead_steer_q <= steer_of(enter_lane, enter_fu);
-    end
-  end
-
-  // The announcement only steers the banks' places and rooms, whose registers reset
-  // clears, so it takes the flush without the reset's to keep rst_n off the steering path
-  assign rename.next_valid = ahead_valid_q && !flush.squash[ahead_thread_q]
-      && !ckpt_link.hold[ahead_thread_q];
-  assign rename.next_thread = ahead_thread_q;
-  assign rename.next_steer = ahead_steer_q;
-
   dsc_ckpt u_ckpt (
       .clk    (clk),
       .rst_n  (rst_n),

@@ -99,10 +99,9 @@ module dsc_backend
       .ld_resp_valid(ld_resp_valid),
       .ld_resp      (ld_resp),
       .res_valid    (res_valid),
-      .res          (res)
+      .res          (res),
+      .poison_clear (poison_clear),
+      .poison_cancel(poison_cancel)
   );
-
-  assign poison_clear  = rst_n ? poison_if.clear : '0;
-  assign poison_cancel = rst_n ? poison_if.cancel : '0;
 
 endmodule

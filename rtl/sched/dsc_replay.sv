@@ -20,7 +20,11 @@ module dsc_replay
 
     // Branch resolution, one lane per thread
     input logic     [NumThreads-1:0] res_valid,
-    input resolve_t [NumThreads-1:0] res
+    input resolve_t [NumThreads-1:0] res,
+
+    // Poison bits acting this cycle, low in reset, for the engine's outputs
+    output poison_t poison_clear,
+    output poison_t poison_cancel
 );
 
   // ===========================================================================
@@ -264,6 +268,9 @@ module dsc_replay
   assign poison_if.outcome_bit    = last_bit_q;
   assign poison_if.outcome_cancel = outcome_cancel;
   assign poison_if.outcome_miss   = outcome_miss;
+
+  assign poison_clear  = rst_n ? hit_q : '0;
+  assign poison_cancel = rst_n ? resolved_q & ~hit_q : '0;
 
   // ===========================================================================
   // Replay count and demotion

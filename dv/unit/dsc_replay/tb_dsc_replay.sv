@@ -39,7 +39,9 @@ module tb_dsc_replay;
       .ld_resp_valid(ld_resp_valid),
       .ld_resp      (ld_resp),
       .res_valid    (res_valid),
-      .res          (res)
+      .res          (res),
+      .poison_clear (),
+      .poison_cancel()
   );
 
   // Demotion logic on its own, fed with replay counts directly

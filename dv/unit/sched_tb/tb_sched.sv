@@ -108,7 +108,9 @@ module tb_sched;
       .ld_resp_valid(ld_resp_valid),
       .ld_resp      (ld_resp),
       .res_valid    (res_valid),
-      .res          (res)
+      .res          (res),
+      .poison_clear (),
+      .poison_cancel()
   );
 
   // ===========================================================================
