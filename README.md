@@ -142,7 +142,9 @@ repair latency of some repairs miss their targets.
 
 The whole engine meets 2.5 ns in synthesis before layout in both builds, and so
 does every unit alone (`syn/timing.rst`, section 2). The engine is laid out unit
-by unit, dsc_rob, dsc_disp and dsc_sched at the reduced sizes of the proofs,
+by unit. The top level and the rename and back-end blocks only connect units,
+so the eleven units hold all of its logic. dsc_rob, dsc_disp and dsc_sched are
+laid out at the reduced sizes of the proofs,
 because none of them passes at full size on the shared machine. Of the lite
 build only the power monitor differs from the smt2 build's units, so `make
 pnr` lays out that unit alone for it. The proof of dsc_rob was not decided. dsc_disp is routed at full size but misses setup by
