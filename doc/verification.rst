@@ -1222,19 +1222,19 @@ the three lite reset suites of ``make top-<suite> VARIANT=lite COVERAGE=1``
 Unit         Lines         (%)    Branches      (%)
 ===========  ============  =====  ============  ========
 dsc_ckpt       202 of 202  100.0    122 of 122     100.0
-dsc_disp       337 of 337  100.0    109 of 109     100.0
+dsc_disp       352 of 352  100.0      92 of 92     100.0
 dsc_free         44 of 44  100.0      24 of 24     100.0
 dsc_pm         106 of 106  100.0      58 of 58     100.0
-dsc_rat        110 of 110  100.0      89 of 90      98.9
-dsc_rename         5 of 5  100.0        4 of 4     100.0
-dsc_replay       59 of 59  100.0      45 of 46      97.8
-dsc_rob        406 of 406  100.0    134 of 134     100.0
-dsc_sched      362 of 362  100.0    112 of 113      99.1
+dsc_rat        119 of 119  100.0      96 of 97      99.0
+dsc_replay       81 of 81  100.0      37 of 38      97.4
+dsc_rob        441 of 441  100.0    153 of 153     100.0
+dsc_sched      383 of 383  100.0    112 of 113      99.1
 dsc_tc           66 of 66  100.0      60 of 62      96.8
 dsc_tfill      180 of 180  100.0    124 of 130      95.4
-dsc_tsel       281 of 281  100.0    117 of 118      99.2
+dsc_tsel       347 of 347  100.0    120 of 121      99.2
 lib                3 of 3  100.0        6 of 6     100.0
-total        2161 of 2161  100.0  1004 of 1016      98.8
+pkg              74 of 75   98.7      21 of 22      95.5
+total        2398 of 2399  100.0  1025 of 1038      98.7
 ===========  ============  =====  ============  ========
 
 Every unit is above 90%, and the nearest to the line is dsc_tfill at 95.4% of
