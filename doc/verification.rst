@@ -1060,8 +1060,8 @@ a run at a higher load can take longer than this one.
 8.2 Priority, Proof Engines and ccache
 --------------------------------------
 
-The changes between the two rehearsals of section 8.1 are given here and in
-section 8.3. Each was also measured on its own on the shared machine.
+The settings that shorten the run are given here and in section 8.3. Each
+was measured on its own on the shared machine when it was made.
 
 The proofs start first at the default priority, and every other step runs at
 nice 19. The kernel's scheduler weighs a process at nice 19 at 15 against
@@ -1074,7 +1074,7 @@ about 300 CPU seconds in all, end in the other long before it.
 rob_ages and rob_group_ages now run smtbmc with ``--syn``, which maps the
 model to gates in Yosys before it is written out for Bitwuzla. The tasks,
 properties, assumptions and induction depth are unchanged. Neither task had a
-planted bug of its own (section 10.5), and the planted bugs of the bounded
+planted bug of its own then (each has one now, section 10.5), and the planted bugs of the bounded
 tasks of the same job file keep their engine and were caught again by ``make
 build/formal/planted/<id>.result`` (rob-commit-order and rob-row-release). The
 engines and settings tried on the two longest proofs are given in the
@@ -1116,14 +1116,10 @@ Without ccache the model compiles, about 2,000 CPU seconds, should take about
 130 fewer. The mutants keep ccache, because their 30 builds of 11 testbenches
 share that library.
 
-The proofs took 868 CPU seconds in ``make formal`` (section 10.4), against
-2,161 in the earlier rehearsal. With rename_partition at its rehearsal figure (936 s)
-they take about 1,250, and on cores of their own they end by about 950 s. If
-the other steps keep the CPU times of section 8.1, less the savings of this
-section and of the instrumented lite model (section 8.3), and fill the cores
-as well as they did there (97% of 8 cores until the last test step), the run
-ends at about 1,610 s, set by the tests. The rehearsal of section 8.1 then
-took 1,276 s, with the proofs ending after 540 s.
+When these settings were made, the ten proofs of the time took 868 CPU
+seconds in ``make formal``, against 2,161 before, and the next rehearsal of
+``.ci/run`` took 1,276 s with the proofs ending after 540 s. The proofs have
+grown since (section 10.4).
 
 8.3 Testbench Build Options
 ---------------------------
@@ -1153,7 +1149,7 @@ Total             815.4     91.7    571.3    100.4    235.3
 The 14 mutants of dsc_rat, dsc_ckpt, dsc_free, dsc_tfill and dsc_tsel build
 the same testbenches without coverage. Mutants 7 and 8 (dsc_rat), run one
 after the other by ``dv/mutants/run.sh`` on a table of their own with an empty
-ccache, took 157 and 161 CPU seconds before, by ``/usr/bin/time`` around
+ccache, took 157 and 161 CPU seconds before, by GNU time around
 ``run.sh``, and 117 and 86 after, as ``run.sh`` now prints them for the build
 and test of each, at loads of 20 to 29 before and 14 to 40 after. The other
 mutants were not timed again. Rolled loops were also tried where they did not pay.
@@ -1243,16 +1239,16 @@ branches. Fifteen lines are excluded by nine rules of
 the reset points in both builds. The misses of every unit are listed in
 ``build/coverage/report/misses.txt``.
 
-Note that c_resolve_cancel, c_resolve_walk and the two cap points below
-occupancy are reached by unit testbenches alone (dsc_replay, dsc_ckpt and
-dsc_tsel), because the harness never presents these meetings at the ports.
+Note that c_live_in_limit, c_resolve_cancel and the two cap points below
+occupancy are reached by unit testbenches alone, because the harness never
+presents these meetings at the ports.
 
 
 =================
 10 Formal Proofs
 =================
 
-The invariants of the Dschubba-SMT Specification, section 11, are proved by
+The invariants of the Dschubba-SMT Engine Specification, section 11, are proved by
 SymbiYosys on the real units: dsc_rat, dsc_free and dsc_ckpt inside
 dsc_rename, dsc_rename together with dsc_rob, one dsc_sched_bank with its
 ports, and dsc_rob alone. The units are elaborated with
