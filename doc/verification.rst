@@ -1016,7 +1016,7 @@ and a top-level run fails at 1,000,000 cycles.
 
 The aim is half an hour (1,800 s) for ``.ci/run`` on a clean clone with an
 empty home folder and 8 cores. A rehearsal of the present sources, alone on
-the machine, passed in 2,044 s with 198 passes and no failure, the suites of
+the machine, passed in 2,311 s with 196 passes and no failure, the suites of
 ``dv/known_issues.txt`` run and counted apart, and missed the aim (ci-time in
 ``dv/known_issues.txt``). Its steps are given in the following table. The CPU
 time of a step counts every process that it waited for, and the steps in the
@@ -1025,18 +1025,25 @@ background overlap.
 =========  =====================================  ========  =======  =================================
 Step       Make target                            Time (s)  CPU (s)  Note
 =========  =====================================  ========  =======  =================================
-install    -                                            15       15  Packages and the simulator's venv
-lint-smt2  ``make lint VARIANT=smt2``                   41       40  In front
-elab-smt2  ``make elab VARIANT=smt2``                    6        6
-lint-lite  ``make lint VARIANT=lite``                   60       41
-elab-lite  ``make elab VARIANT=lite``                   15        7
-test-smt2  ``make test VARIANT=smt2 COVERAGE=1``     2,027    7,296  86 passed, 14 known issues
-test-lite  ``make test VARIANT=lite COVERAGE=1``     1,785    4,124  37 passed
-formal     ``make formal``                           1,279    2,126  13 proofs, two at a time
-mutants    ``make mutants``                            566    1,509  29 killed, 1 waived
-coverage   ``make coverage``                             3        2  Every cover point reached
-Whole run  ``.ci/run``                               2,044
+install    -                                            18       17  Packages and the simulator's venv
+lint-smt2  ``make lint VARIANT=smt2``                   44       45  In front
+elab-smt2  ``make elab VARIANT=smt2``                    8        8
+lint-lite  ``make lint VARIANT=lite``                   58       42
+elab-lite  ``make elab VARIANT=lite``                   21        9
+test-smt2  ``make test VARIANT=smt2 COVERAGE=1``     2,291    8,255  86 passed, 14 known issues
+test-lite  ``make test VARIANT=lite COVERAGE=1``     1,951    4,379  37 passed
+formal     ``make formal``                           1,375    2,256  13 proofs, two at a time
+mutants    ``make mutants``                            595    1,624  29 killed, 1 waived
+coverage   ``make coverage``                             3        3  Every cover point reached
+Whole run  ``.ci/run``                               2,311
 =========  =====================================  ========  =======  =================================
+
+A second rehearsal of the same sources, beside a layout run at a load
+average of about 20, passed in 2,875 s with the same counts. The coverage
+figures of section 9.1 are those of both rehearsals. The rehearsal of the
+sources before the rename and back-end blocks' logic moved into their units
+passed in 2,044 s with 198 passes, two of them the coverage verdicts of those
+two blocks, which now hold no counted line or branch.
 
 The smt2 tests are its longest step. The same tests and proofs passed in
 1,515 s (test-smt2 1,503 s and 5,669 CPU seconds, formal 846 s) and 1,387 s
@@ -1481,9 +1488,11 @@ and rename_threads and the long walk cover were added, the ten proofs took
 alone ran for all of that wall time. An earlier run, before rob_ages was mapped to gates
 (section 10.5), took 2,634 s of CPU and 2,425 s of wall time at a load
 average of 14 to 70, with rename_partition at 994 s of CPU. rename_partition
-took 936 s in the last rehearsal of ``.ci/run``, so its CPU time varied from
-562 to 994 s between runs at different loads on the earlier neighborhood, and
-from 788 to 934 s on the present one. The planted bugs of rename_partition
+took 1,365 s in the last rehearsal of ``.ci/run`` alone on the machine and
+1,560 s beside a layout run, so its CPU time varied from 562 to 994 s between
+runs at different loads on the earlier neighborhood, and from 788 to 1,560 s on
+the present one, whose rename block now also holds the steering announcement
+in dsc_rat. The planted bugs of rename_partition
 and rename_threads were run one at a time by
 ``make build/formal/planted/<id>.result``: free-flush-head was caught in step 8
 in 138 s of CPU and ckpt-walk-head in step 10 in 433 s, and free-release-both

@@ -125,7 +125,7 @@ The following results were measured, each by the make target named.
 | Walk rate with the checkpoints exhausted               | 5.85 ROB entries and 5.80 uops a cycle over 15 walks, each in 2 + ceil(n/6) cycles (specified 6) | `make top-recovery-walk` |
 | Thread 1's issue rate with thread 0 demoted, and without the throttle | 3.02 and 2.88 uops a cycle | `make top-replay-throttle`      |
 | Line and branch coverage of the shipped RTL, both builds' instrumented test runs | 100.0% of lines and 98.7% of branches, every unit and the package at 95.4% or more, every cover point reached (target 90%) | `make coverage` |
-| Time of `.ci/run` on a clean clone with an empty home, 8 cores | 2,044 s in a rehearsal on the present sources (aim 1,800 s, missed; 1,515 s and 1,387 s in earlier rehearsals of the same tests), 198 passed, none failed, the suites of `dv/known_issues.txt` run and counted apart | `.ci/run` |
+| Time of `.ci/run` on a clean clone with an empty home, 8 cores | 2,311 s in a rehearsal of the present sources alone on the machine (aim 1,800 s, missed; 2,875 s beside a layout run, 2,044 s, 1,515 s and 1,387 s in rehearsals of earlier sources), 196 passed, none failed, the suites of `dv/known_issues.txt` run and counted apart | `.ci/run` |
 | Replay models, pipeline and messages                   | 617,522 and 1,830,839 states, no error   | `make model`                       |
 | Whole engine, synthesis before layout at 2.5 ns, resets timed | smt2 +82.8 ps, layout estimate +236 ps, 1,490,172 cells; lite +106.6 ps, +255 ps, 961,168 cells (target 0 ps or more, met) | `make synth` |
 | Synthesis of the units at 2.5 ns, resets timed        | every unit and both grouping blocks meet it, the back-end block by the least (+79.8 ps) and dsc_tfill among the units (+113.9 ps); figures in `syn/timing.rst`, section 2 | `make synth SYNTH_TOP=<unit> NPROC=2` (dsc_rob with `VARIANT=lite`) |
