@@ -1045,24 +1045,10 @@ sources before the rename and back-end blocks' logic moved into their units
 passed in 2,044 s with 198 passes, two of them the coverage verdicts of those
 two blocks, which now hold no counted line or branch.
 
-The smt2 tests are its longest step. The same tests and proofs passed in
-1,515 s (test-smt2 1,503 s and 5,669 CPU seconds, formal 846 s) and 1,387 s
-in earlier rehearsals, of sources that differ from these only in how the
-simulator's venv finds its Python; this run's test-smt2 took 29% more CPU
-time for the same work. Two
-rehearsals of the sources before the four timing changes of the Dschubba-SMT
-Timing report, the wider rename proofs and the mid-walk suite passed in
-1,276 s with 209 passes, the proofs ending after 540 s, and, with the replay
-unit's outcome pipe change, in 1,438 s with 209 passes while a whole-engine
-synthesis, a gate-level run and a layout of other work ran beside it
-(test-smt2 1,426 s, test-lite 1,201 s, formal 557 s, mutants 593 s). An
-earlier rehearsal, of the sources before the changes of sections 8.2 and
-8.3, passed in 1,976 s with 204 passes, its proofs ending last at 1,959 s
-(test-smt2 1,666 s and 6,096 CPU seconds, test-lite 1,403 s and 3,494, formal
-2,161 CPU seconds, mutants 502 s and 1,693). The CPU times of the test steps
-fell by more than the changes of sections 8.2 and 8.3 account for, and CPU
-figures taken on the shared machine vary by up to 1.7 times with its load, so
-a run at a higher load can take longer than this one.
+The smt2 tests are its longest step. Earlier rehearsals of earlier sources
+passed in 1,276 s to 1,976 s, and CPU figures taken on the shared machine vary
+by up to 1.7 times with its load, so the time of one run does not bound the
+next.
 
 8.2 Priority, Proof Engines and ccache
 --------------------------------------
